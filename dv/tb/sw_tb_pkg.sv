@@ -24,5 +24,8 @@ package sw_tb_pkg;
   `include "tb_tap_tests.svh"
   `include "tb_src_tests.svh"
   `include "tb_mem_tests.svh"
+  `include "tb_fuse_tests.svh"
+  `include "tb_guard_tests.svh"
+  `include "tb_resp_tests.svh"
 
 endpackage

@@ -8,21 +8,22 @@ Soapwort-PSN Microarchitecture
 The scan path is a pipeline of five units in the ``clk`` domain. The framer
 delineates frames and decides verdicts. The sequencer queues payload beats,
 decides when every node shifts, tracks patterns and builds frame records. The
-nodes extract slots, drive the cores and keep responses. The egress replays
-each delivered frame with the nodes' responses. The register block connects
-APB4 and the TAP to every unit over one configuration bus. The in-system
-source reads checked frames from memory over AXI4 and can take the framer
-input in place of ``pkt_in`` for the length of a run.
+nodes extract slots, drive the cores and hold the responses of their last
+four packets. The egress replays each delivered frame with the nodes'
+responses. The register block connects APB4 and the TAP to every unit over
+one configuration bus. The in-system source reads checked frames from memory
+over AXI4 and can take the framer input in place of ``pkt_in`` for the length
+of a run.
 
 ::
 
    pkt_in ─► sw_framer ─► sw_shift_seq ──cmd tree──► sw_node x N ─► cores
-                 │             │  ▲                     │  ▲
-                 │             │  └──status trees───────┘  │
-                 │             ▼                           │
-                 │         sw_egress ──request tree────────┘
-                 │             ▲  └◄──────response OR tree─┘
-                 │             └─► pkt_out
+                            │    ▲  (shift, unload)     │
+                            │    └───status trees───────┤
+                            ▼  beats, unload count      │
+                         sw_egress ◄───reply OR tree────┘
+                            │  └─► credit to sw_shift_seq
+                            └─► pkt_out
    APB4 ─► sw_regs ──config bus─► sw_slot_sched, nodes, source, global registers
    TAP  ─► sw_tap_cfg ─┘
    AXI4 ─► sw_axi_src ─► framer input in place of pkt_in
@@ -73,8 +74,10 @@ The plan put a slot FIFO in every node and let each node pop its own slots.
 That design cannot give the egress a fixed latency when idle beats fall inside
 a slot, and it lets fast nodes shift while slow cores still capture. The
 design therefore shifts all nodes in lockstep from one central stimulus FIFO
-of beats, and the egress replays beats once their packets have been shifted.
-The consequences are listed below.
+of beats. Responses return in the same order. The sequencer unloads each
+delivered payload beat through the command stream once its packets have been
+shifted, and the egress merges the replies into the ingress bits. The
+consequences are listed below.
 
 * The stimulus FIFO holds beats, not slots. It is shared by all nodes, so its
   storage is that of one node's slot FIFO in the plan.
@@ -82,14 +85,13 @@ The consequences are listed below.
   last-slot-shifted AND tree of the plan is replaced by the command order. The
   node still asserts that no slot of the captured pattern is pending at
   capture.
-* Overrun is detected once, at the stimulus FIFO.
-* The egress latency is not fixed. ``pkt_out_valid`` pauses until the packets
-  of a beat have been shifted.
+* Overrun is detected once, at the sequencer's queues.
+* The egress latency is not fixed. ``pkt_out_valid`` pauses while the next
+  payload beat is not finished.
 * Nodes resume shifting only after every core has finished its handshake.
-* The egress cannot send faster than beats arrive, so after a capture window
-  it stays behind the input by about the window length until the input
-  idles. Every node therefore keeps 32 response entries, enough for that lag
-  at P = 3W/2.
+* After a capture the egress lags the input by up to one capture window until
+  the input idles. The lag is held once, in the egress output queue, and each
+  node keeps a window of only four packets.
 * The pattern tracker sits in the sequencer, which owns the capture window.
   The framer keeps its own copy of the open pattern's bank for the header
   check.
@@ -97,6 +99,27 @@ The consequences are listed below.
   tags and a missing count next to the frame's own SEQ, so the capture outcome
   is a field of the LAST frame's record, which waits until the outcome is
   final.
+
+The response path departs from the amendment to the plan in five points.
+
+* An unload may share its command with the shift of its last packet. The
+  node applies the unload parts of a command after its shift part, so an
+  unload never precedes its shift and no other ordering rule is needed.
+* The window credit is a PSN distance, not a packet count. Packets skipped
+  after an overrun take no window entry, so a count would let a later packet
+  overwrite the entry of an older one with the same PSN modulo four.
+* Skips no longer reach the nodes. Each unload beat states per packet whether
+  it was shifted, and a node answers a skipped packet from its map alone. The
+  ``skip`` and ``skip_count`` command fields are removed.
+* The output queue holds 72 beats, not the 48 of the review. The review
+  counted one tree round trip with a two-cycle node read. The node needs six
+  cycles because an unload may share its command with the shift that fills
+  the entry, and while the backlog drains unloads leave at two beats per
+  cycle, so twice the credit loop is in flight (section 4).
+* Two faults that the amendment does not cover are fixed in the queues. A
+  frame that cannot be given queue entries is taken as fully overrun
+  (section 3.3), and a record that meets a full record queue in the cycle a
+  header takes a record is kept (section 3.7).
 
 3 Streams
 =========
@@ -112,8 +135,7 @@ descriptor comes with the ``sof`` beat. It holds SEQ, FIRST, LAST, BANK,
 COUNT, the provisional flag and the missing count. The verdict
 (``vrd_valid``, ``vrd_crc_ok``) follows the ``eof`` beat of the same frame
 one cycle after it. A verdict in the same cycle as the next frame's ``sof``
-beat belongs to the earlier frame. The sequencer delays the stream by four
-cycles so that every frame's end item is written with its verdict. An adopted frame that passes its CRC
+beat belongs to the earlier frame. An adopted frame that passes its CRC
 produces a descriptor with ``adopt`` set and its verdict in the same cycle,
 and no beats.
 
@@ -121,44 +143,113 @@ The framer delays beats by the sync and header length plus a few cycles, so
 the descriptor is known before the frame's first beat leaves it, and the
 payload length is known before the first payload beat leaves it.
 
-3.2 Stimulus FIFO and commands
-------------------------------
+3.2 Sequencer queues
+--------------------
 
-The sequencer writes items into the stimulus FIFO in stream order: frame
-starts, payload beats tagged with their packet phase and packet sequence
-number (PSN), skips and verdicts. PSN counts packets of delivered frames
-modulo 2^16. The pattern tracker runs as items are written and attaches its
-decisions (commit, invalidate, capture) to them. A payload beat that finds 64
-beats already queued is an overrun. That beat and the rest of the frame's
-payload are not queued, and a skip item for the frame's remaining PSNs is
-queued at its end. Control items have a queue of 32 entries of their own,
-ordered against the beats by a position tag. The write side delays the
-stream by four cycles so that a frame's end item is written together with
-its verdict.
+The sequencer's ingest side delays the stream by four cycles so that a
+frame's end item is written together with its verdict. It passes every beat
+of a delivered frame to the egress as ``ebeat_t`` and writes three queues in
+stream order. The table lists the queues. Each sits behind the RAM wrapper,
+and a queue that is read or written twice in one cycle is split into an even
+and an odd bank by entry index.
 
-Each cycle the sequencer reads at most one command's worth of items and sends
-one ``cmd_t`` down the command tree. A command applies its parts in this
-order: frame start, beats (one or two), skip, verdict, invalidate, capture.
-Two beats go together only when they belong to one frame and hold at most one
-packet end. A beat that completes packet p is sent only when
-``p - egress_psn < 32``, so no response entry is overwritten before the egress
-has read it. A skip is sent in parts of at most 32 packets that the egress
-has already released. During a capture window no command is sent.
+.. list-table::
+   :header-rows: 1
 
-3.3 Capture window
-------------------
+   * - Queue
+     - Entries
+     - Item
+     - Banks
+   * - Stimulus
+     - 64 (``beat_fifo_depth``)
+     - Payload beat with phase, PSN and packet end
+     - Even and odd
+   * - Control
+     - 96 (``ctrl_depth``)
+     - Frame start, skip, verdict, invalidate, capture, record
+     - One
+   * - Unload
+     - 384 (``unload_depth``)
+     - Unload of one payload beat, or a run of skipped beats
+     - Even and odd
 
-A verdict item with a capture is sent after the pattern's last beat. The
-sequencer then waits ``2 x T_L + 3`` cycles and then until the OR of every
-node's ``busy`` is low. Each node asserts ``busy`` from at most two cycles
-after the capture command until its handshake ends, and holds ``timeout``
-from a timeout until the next capture command. The outcome is captured, or
-captured with timeout when the merged ``timeout`` is high as ``busy`` falls.
+PSN counts packets of delivered frames modulo 2^16. The pattern tracker runs
+as items are written and attaches its decisions (commit, invalidate, capture)
+to them. A control item carries the number of stimulus beats written before
+it and is issued once exactly those beats have been issued.
 
-3.4 Node commands
------------------
+Every delivered payload beat gets one unload item, with the fields of
+``unload_t`` except ``valid`` and the PSN of the last packet it touches
+(``psn + has_next``). The item of a beat is held in a register until the next
+beat of its frame has been classified, because an overrun on the next beat
+can still turn its second packet into a skipped one.
 
-``cmd_t`` fields are applied by every node as follows.
+3.3 Overrun and admission
+-------------------------
+
+A payload beat is an overrun when it finds the stimulus FIFO full or fewer
+than two free unload entries. The first packet that the beat touches and
+every later packet of the frame are skipped. The beat and the rest of the
+frame's payload are not queued. In their place the sequencer writes at once a
+skip item with the remaining PSN count to the control queue and a single run
+item to the unload queue, holding the bank, phase, PSN and beat count of the
+remaining payload. Packets before the skipped one stay shifted. The beat that
+holds the end of the last shifted packet and the start of the first skipped
+one is therefore unloaded with ``shifted`` equal to ``2'b01``.
+
+A frame start is admitted only when the control queue and the unload queue
+both have at least R_A free entries. Otherwise the frame is fully overrun.
+None of its beats are queued, and it takes exactly one control item, holding
+its frame start, the skip of all its packets, its verdict and its record with
+OVR, and at most one run item. Its pattern becomes unclean.
+
+A LAST frame whose capture item would be written while another capture item
+still waits in the control queue is reported as an overrun of that frame and
+its capture is suppressed. At most one capture is then queued behind the one
+in progress, and R_A covers the fully overrun frames that arrive, at one per
+F_MIN beats, while the queue head is held by those two windows, the stimulus
+FIFO ahead of them and one credit loop:
+
+  R_A = ceil((2 x T_W + N_BEAT + L_K) / F_MIN) + 1
+
+F_MIN is the shortest delivered frame, sync, header and CRC with a COUNT of
+zero (3 beats in the large build, 12 in the small build). R_A is 54 in the
+large build and 15 in the small build (``sw_admit_reserve``). Under the
+idle-beat rule of the interface specification (section Throughput and
+overrun) neither rule takes effect, and neither queue can overflow in any
+traffic. Both are asserted.
+
+3.4 Commands
+------------
+
+Each cycle the sequencer sends one ``cmd_t`` down the command tree. It has a
+shift part, taken from the stimulus and control queues, and an unload part of
+up to two beats taken from the unload queue. A node applies the parts in this
+order: frame start, beats (one or two), verdict, invalidate, capture,
+unload 0, unload 1.
+
+Two stimulus beats go together only when they belong to one frame and hold
+at most one packet end. A skip item advances the issue PSN past the skipped
+packets and sends nothing to the nodes. During a capture window no command
+carries beats, a frame start, a verdict or a capture, but commands that carry
+only unload beats continue.
+
+The unload queue is read in order. Its head is released when its last packet
+has been shifted or skipped by this command or an earlier one. The read side
+expands a run item into beats, two per cycle, by stepping the phase by W and
+the PSN by one whenever the phase passes P, and every beat of a run has
+``shifted`` equal to zero. Beats of different frames may share a command,
+because every unload beat carries its own bank.
+
+A command whose shift part ends packet p is issued only when every shifted
+packet q with p - q of at least 4 (modulo 2^16) has had its ``done`` beat
+unloaded in an earlier command. The sequencer checks this against a four-entry list of the
+PSNs held in the nodes. A command carries unload beats only when the output
+queue credit covers them. The credit counter starts at ``out_depth`` after
+reset, falls by the unload beats issued and rises by one for every
+``ecredit_t.credit`` pulse.
+
+The table gives the node's action for each ``cmd_t`` field.
 
 .. list-table::
    :header-rows: 1
@@ -167,18 +258,16 @@ captured with timeout when the merged ``timeout`` is high as ``busy`` falls.
      - Node action
    * - ``frame``, ``first``, ``bank``
      - Clears slot assembly. With ``first`` the shift index returns to 0 and
-       the pattern number increments. ``bank`` selects the map for the frame.
+       the pattern number increments. ``bank`` selects the map for the shift
+       part.
    * - ``nbeats``, ``data``, ``phase``, ``psn``, ``has_next``
      - ``data`` holds ``nbeats`` beats starting at bit ``phase`` of packet
        ``psn``. Bits beyond the end of packet ``psn`` belong to packet
        ``psn + 1`` when ``has_next`` is set and are padding otherwise.
    * - ``ends``
-     - Packet ``psn`` ends inside ``data``. The node shifts its slot of that
-       packet, compares, and writes the response entry ``psn mod 32`` with
-       tag ``psn``.
-   * - ``skip``, ``skip_count``
-     - Response entries for PSNs ``psn`` to ``psn + skip_count - 1`` become
-       empty, which returns zero.
+     - Packet ``psn`` ends inside ``data``. An enabled node shifts its slot
+       of that packet, compares, writes window entry ``psn mod 4`` with its
+       responses, fail flags and ``bank``, and sets the entry's valid bit.
    * - ``verdict``, ``commit``
      - Pending compare results commit when ``commit`` is set and unload is
        valid, and are discarded otherwise. ``cmp_fail`` pulses when a commit
@@ -187,42 +276,215 @@ captured with timeout when the merged ``timeout`` is high as ``busy`` falls.
      - Unload becomes invalid.
    * - ``capture``
      - Starts the capture handshake.
+   * - ``unload[i]``
+     - When ``valid`` is set, the node answers the beat of bank
+       ``unload[i].bank`` at ``phase``, ``psn`` and ``has_next`` on reply
+       lanes i x W to i x W + W - 1. With ``done`` it clears the valid bit of
+       entry ``psn mod 4``.
 
-3.5 Egress requests
--------------------
+``unload[1].valid`` is set only with ``unload[0].valid``, and ``unload[0]``
+holds the older beat.
 
-The sequencer sends its egress ``ebeat_t`` for every beat of a delivered frame,
-with ``psn_last`` the last packet each payload beat touches, and a record for
-every frame that gets one, in frame order, once the record is final.
-``resolved_psn`` tells the egress which packets have responses in every node.
-It already includes the node latency, so the egress may request any beat whose
-``psn_last`` is not newer than it. The egress sends one ``ereq_t`` per payload
-beat down the request tree. Every node returns its response bits and owned
-mask for that beat after a fixed latency, and the OR tree merges them.
+3.5 Capture window
+------------------
 
-4 Latencies
-===========
+A verdict item with a capture is sent after the pattern's last beat. The
+sequencer then waits ``2 x T_L + 3`` cycles and then until the OR of every
+node's ``busy`` is low. Each node asserts ``busy`` from at most two cycles
+after the capture command until its handshake ends, and holds ``timeout``
+from a timeout until the next capture command. The outcome is captured, or
+captured with timeout when the merged ``timeout`` is high as ``busy`` falls.
+Unload-only commands continue during the window, so the beats of the
+pattern's last packet, up to P_MAX / W of them, do not wait for it to end.
+
+3.6 Node window and reply
+-------------------------
+
+Every node keeps four window entries, indexed by PSN modulo 4. An entry holds
+the responses and fail flags of every chain, a valid bit and the bank of its
+shift. There is no PSN tag and no skip range logic. The window credit of
+section 3.4 ensures that an entry is never written while valid and that an
+unload of a shifted packet finds its entry valid and of the same bank. Both
+are asserted in the node.
+
+An unload is answered from the map of its own bank. For each packet q of the
+beat (``psn``, and ``psn + 1`` when ``has_next`` is set) the node owns the
+lanes where its slot of that packet falls, given by the bank's enable,
+offset and slot width. On owned lanes it returns the slot image of entry
+q mod 4 when ``shifted`` is set for q, and zero when it is clear. A node that
+is not enabled in the unload's bank owns no lanes and returns zero. The slot
+image holds the response bit of every chain in stream mode, and the response,
+the fail flag and a zero per chain in compare mode. The reply is registered
+and returned as ``reply_t`` exactly L_U cycles after the unload reaches the
+node, and is zero in cycles that answer no unload. The OR tree merges the
+replies of all nodes, two beats wide.
+
+3.7 Egress
+----------
+
+The egress holds four queues, all behind the RAM wrapper. The table lists
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Entries
+     - Written
+     - Read
+   * - Replay
+     - 384 (``egress_depth``), even and odd
+     - Every payload beat of ``ebeat_t``
+     - Up to two per cycle by the merge
+   * - Frame
+     - 128 (``frame_depth``)
+     - SEQ, PROV and ``empty`` at every ``sof``
+     - By the send side at each sync word
+   * - Record
+     - 16 (``record_depth``)
+     - Every final record
+     - By the send side at each status header
+   * - Output
+     - 72 (``out_depth``), even and odd
+     - Up to two finished beats per cycle
+     - One per cycle by the send side
+
+The sequencer gives the number of unload beats of each command on
+``eunload_t.count`` in the cycle the command leaves its register. The egress
+delays the count by L_R cycles and then takes that many beats of the merged
+reply, lanes W-1:0 first. It pairs each with the next replay entry in order
+and writes the finished beat, ``(reply.data & reply.own) | (replay &
+~reply.own)``, into the output queue with the replay entry's
+``last_payload`` flag.
+
+The send side walks the frame queue in order. For each frame it sends the
+sync word, the status header with the oldest final record, the output
+queue's beats up to the one marked ``last_payload`` (none for an empty
+frame), and the CRC-32C over status header and payload. It sends one beat per
+cycle and holds ``pkt_out_valid`` low only while the next beat is a payload
+beat not yet in the output queue, or while no frame waits. In the cycle after
+a payload beat leaves the output queue it pulses ``ecredit_t.credit``.
+
+A record that finds the record queue full is kept when a status header takes
+a record in the same cycle. It is dropped, and STATUS.REC_OVF is set, only
+when the queue is full and no header takes a record.
+
+4 Latencies and Depths
+======================
 
 The trees and the node pipelines have fixed latencies. The table lists the
-constants that the sequencer and the egress rely on.
+constants that the sequencer, the nodes and the egress rely on, for the large
+and the small build. T_L is the register depth of one tree
+(``tree_levels``).
 
 .. list-table::
    :header-rows: 1
 
    * - Path
-     - Cycles
+     - Symbol
+     - Large
+     - Small
    * - Sequencer command register to node input
      - T_L
+     - 3
+     - 2
    * - Node output register to merged value at the sequencer or egress
      - T_L
-   * - Command at node input to response entry readable by a request at node
-       input (``SW_NODE_CMD_LAT``)
-     - 4
-   * - Request at node input to reply at node output (``SW_NODE_RSP_LAT``)
+     - 3
      - 2
+   * - Command at node input to window entry readable (``SW_NODE_CMD_LAT``)
+     - L_C
+     - 4
+     - 4
+   * - Unload at node input to reply at node output (``SW_NODE_UNL_LAT``)
+     - L_U
+     - 6
+     - 6
    * - Verdict at node input to ``cmp_fail`` at node output
        (``SW_NODE_VRD_LAT``)
+     - L_V
      - 4
+     - 4
+   * - Merged reply at egress input to finished beat in the output queue
+       (``SW_EGRESS_MERGE_LAT``)
+     - L_M
+     - 2
+     - 2
+   * - Command register to merged reply at egress input, 2 x T_L + L_U
+       (``sw_reply_lat``)
+     - L_R
+     - 12
+     - 10
+   * - Unload issue to its credit back at the sequencer when the beat is sent
+       at once, L_R + L_M + 1 (``sw_credit_loop``)
+     - L_K
+     - 15
+     - 13
+
+L_U is larger than L_C so that an unload in the same command as the shift of
+its packet reads the entry after the write. The node reads the window L_C
+cycles after the unload reaches it and uses the remaining cycles for the lane
+extract and the reply register.
+
+The depths follow from T_W (40 cycles), N_BEAT (64), P_MAX / W (128 in both
+builds) and the latencies above. The table gives each bound. The figures are
+derived here and have not been measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Depth
+     - Bound
+     - Large
+     - Small
+     - Set
+   * - Node window
+     - Two packets per unload beat, since P >= W
+     - 4
+     - 4
+     - 4
+   * - Output queue
+     - T_W + 2 x L_K
+     - 70
+     - 66
+     - 72
+   * - Unload queue
+     - N_BEAT + P_MAX / W + ``out_depth`` + T_W + R_A
+     - 358
+     - 319
+     - 384
+   * - Replay queue
+     - N_BEAT + P_MAX / W + T_W + 2 x L_K + R_A
+     - 316
+     - 273
+     - 384
+   * - Frame queue
+     - Replay bound / F_MIN + 2
+     - 108
+     - 25
+     - 128
+
+The output queue bound comes from the capture window. Before a capture the
+egress has caught up. During the window no packet is shifted and the input
+adds at most T_W beats to the stimulus FIFO. Afterwards shifting and unload
+run at up to two beats per cycle while the send side drains one, so the
+backlog moves into the output queue, and up to 2 x L_K unload beats hold
+credit on the way. With P >= W a beat touches at most two packets, so four
+window entries cover the packets of the beats in flight and shifting never
+waits for the window in normal operation. A shortfall of credit only delays
+unloads and never overflows a queue.
+
+Each bank's flight count falls when the command carrying the last unload
+beat of a frame in that bank is issued, or the frame's last control item for
+a frame without payload. The bank stays in use for T_L + L_U
+cycles more, so a node never answers an unload from a rewritten map.
+
+The latency from a payload beat at ``pkt_in`` to the same beat at
+``pkt_out`` is given in the interface specification (section Frames of
+Egress). Its fixed part D_0 adds the framer delay D_F, the ingest delay (4),
+the unload item register (1), the stimulus FIFO (2), L_R, L_M and the send
+register (1). D_F is at most 3 + 2 x 32 / W cycles as the framer is built, so
+D_0 is 27 cycles in the large build and 31 in the small build.
 
 5 Configuration Bus
 ===================

@@ -62,10 +62,12 @@ The following values are the same in both builds.
      - Value
    * - Stimulus beat FIFO depth N_BEAT
      - 64 beats
-   * - Response buffer depth per node
-     - 32 packets
+   * - Response window per node
+     - 4 packets
    * - Egress replay queue
-     - 256 beats
+     - 384 beats
+   * - Egress output queue
+     - 72 beats
    * - Egress record queue
      - 16 records
    * - Slowest specified core acknowledge A_MAX
@@ -616,9 +618,20 @@ they hold at most one packet end, so it shifts up to one packet per cycle.
 After a capture window the backlog, at most T_W beats, drains at
 min(2, P/W) - 1 beats per cycle while payload arrives back to back, and at up
 to two beats per idle or non-payload cycle. A payload beat that arrives when
-the stimulus FIFO is full is a shift overrun. The rest of that frame's
-packets are not shifted, their response bits return as zero, the pattern is
-unclean and the frame record reports OVR. Data is never lost silently.
+the stimulus FIFO is full is a shift overrun. The first packet that the beat
+touches and the rest of that frame's packets are not shifted, their owned bits
+return as zero, the pattern is unclean and the frame record reports OVR.
+Packets of the frame that were shifted before the overrun return their
+responses. Data is never lost silently.
+
+Two more cases are reported as an overrun of a whole frame when the tester
+breaks the idle-beat rule below. A frame that arrives while the sequencer's
+queues are nearly full, because many short frames follow one another behind
+capture windows, has none of its packets shifted. A LAST frame whose capture
+would wait behind a capture that has not yet started is not captured, and its
+outcome is suppressed. In both cases the frame's record reports OVR, every
+beat of the frame is still sent with zeros in owned positions, and later
+frames are shifted and reported correctly once the queues have drained.
 
 The tester must leave enough idle beats after each LAST frame for the backlog
 to drain before the next capture. With P >= 3W/2 and frames of at least
@@ -690,9 +703,39 @@ bits, including padding, are the ingress bits unchanged (node bypass).
 
 The egress sends beats in order, at most one per cycle, with
 ``pkt_out_valid`` low in between. Its latency is not fixed. A payload beat
-is sent after the last packet it touches has been shifted, so ``pkt_out``
-may pause inside a frame. With no further input, every beat already received
-is sent within 512 cycles.
+is sent after the last packet it touches has been shifted or skipped, so
+``pkt_out`` may pause inside a frame, but never before a sync word, a status
+header or a CRC beat of a frame whose beats have all arrived. Payload bits of
+a packet that was not shifted are treated like those of a shifted packet
+whose node returned zero: every bit that an enabled node owns in that
+packet's bank is zero, and every other bit is the ingress bit. This holds as
+well for a beat that holds the end of a shifted packet and the start of a
+skipped one.
+
+When payload arrives back to back and the tester keeps the idle-beat rule of
+section 8.5, a payload beat leaves ``pkt_out`` at most D_IO cycles after it
+entered at ``pkt_in``:
+
+  D_IO = D_0 + ceil(P / W) + T_W
+
+The table gives D_0 and the bound at P_MAX.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - D_0 (cycles)
+     - D_IO at P_MAX (cycles)
+   * - Large
+     - 27
+     - 195
+   * - Small
+     - 31
+     - 199
+
+The T_W term is the lag that a capture window leaves until the input idles.
+With no further input, every beat already received is sent within 512
+cycles.
 
 10.2 Status header
 ------------------
@@ -750,8 +793,10 @@ after the frame's verdict. Other records are final at the verdict. Each
 status header carries the oldest final record not yet sent, so every record
 appears in exactly one header. A transport error is reported exactly once,
 as CRCE, ADOPT or a missing count, and a missing frame is counted only in the
-record of the frame that follows the gap. When more than 16 final records wait,
-the newest is dropped and STATUS.REC_OVF is set. The last record sent is also
+record of the frame that follows the gap. When a record becomes final while 16
+final records wait and no status header is sent in that cycle, the new record
+is dropped and STATUS.REC_OVF is set. A record that becomes final in the cycle
+a status header takes the oldest one is always kept. The last record sent is also
 kept in LAST_RECORD.
 
 11 Resets

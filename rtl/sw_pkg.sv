@@ -20,8 +20,11 @@ package sw_pkg;
     int unsigned fuse_bits;  // eFuse array size
     int unsigned packet_max;  // P_MAX, widest packet in bits
     int unsigned beat_fifo_depth;  // stimulus beat FIFO entries
-    int unsigned resp_depth;  // response buffer entries per node
-    int unsigned egress_depth;  // egress replay queue entries
+    int unsigned ctrl_depth;  // sequencer control queue entries
+    int unsigned unload_depth;  // sequencer unload queue entries
+    int unsigned egress_depth;  // egress replay queue entries, payload beats
+    int unsigned frame_depth;  // egress frame queue entries
+    int unsigned out_depth;  // egress output queue entries, finished beats
     int unsigned record_depth;  // egress record queue entries
     int unsigned tree_levels;  // register levels of each fan-out and merge tree
     int unsigned ack_max;  // slowest specified core acknowledge, cycles
@@ -41,8 +44,11 @@ package sw_pkg;
       fuse_bits: 4096,
       packet_max: 4096,
       beat_fifo_depth: 64,
-      resp_depth: 32,
-      egress_depth: 256,
+      ctrl_depth: 96,
+      unload_depth: 384,
+      egress_depth: 384,
+      frame_depth: 128,
+      out_depth: 72,
       record_depth: 16,
       tree_levels: 3,
       ack_max: 4,
@@ -62,8 +68,11 @@ package sw_pkg;
       fuse_bits: 1024,
       packet_max: 1024,
       beat_fifo_depth: 64,
-      resp_depth: 32,
-      egress_depth: 256,
+      ctrl_depth: 96,
+      unload_depth: 384,
+      egress_depth: 384,
+      frame_depth: 128,
+      out_depth: 72,
       record_depth: 16,
       tree_levels: 2,
       ack_max: 4,
@@ -277,12 +286,44 @@ package sw_pkg;
   // Pipeline latencies shared by the sequencer, nodes and egress
   // --------------------------------------------------------------------------
 
-  // Command at the node input to its response entry being readable
+  // Capture window budget T_W in cycles
+  localparam int unsigned SW_WINDOW_BUDGET = 40;
+
+  // Packets a node holds for unload
+  localparam int unsigned SW_WINDOW = 4;
+  // Unload beats per command
+  localparam int unsigned SW_UNLOAD_BEATS = 2;
+  // Command at the node input to its window entry being readable
   localparam int unsigned SW_NODE_CMD_LAT = 4;
-  // Egress request at the node input to the node's registered reply
-  localparam int unsigned SW_NODE_RSP_LAT = 2;
+  // Unload part at the node input to the node's registered reply
+  localparam int unsigned SW_NODE_UNL_LAT = 6;
   // Verdict command at the node input to the node's registered fail flag
   localparam int unsigned SW_NODE_VRD_LAT = 4;
+  // Merged reply at the egress input to the finished beat in the output queue
+  localparam int unsigned SW_EGRESS_MERGE_LAT = 2;
+
+  // Sequencer command register to the merged reply at the egress input
+  function automatic int unsigned sw_reply_lat(int unsigned tree_levels);
+    return 2 * tree_levels + SW_NODE_UNL_LAT;
+  endfunction
+
+  // Unload issue to the return of its output queue credit at the sequencer
+  function automatic int unsigned sw_credit_loop(int unsigned tree_levels);
+    return sw_reply_lat(tree_levels) + SW_EGRESS_MERGE_LAT + 1;
+  endfunction
+
+  // Shortest delivered frame in beats: sync, header and CRC of COUNT zero
+  function automatic int unsigned sw_frame_min(int unsigned bus_width);
+    return 3 * 32 / bus_width;
+  endfunction
+
+  // Free control and unload entries a frame start needs to be admitted
+  function automatic int unsigned sw_admit_reserve(int unsigned bus_width,
+                                                   int unsigned tree_levels,
+                                                   int unsigned beat_fifo_depth);
+    return (2 * SW_WINDOW_BUDGET + beat_fifo_depth + sw_credit_loop(tree_levels) +
+            sw_frame_min(bus_width) - 1) / sw_frame_min(bus_width) + 1;
+  endfunction
 
   // --------------------------------------------------------------------------
   // CRC helpers

@@ -100,24 +100,47 @@ typedef struct packed {
 // Sequencer to egress
 // ----------------------------------------------------------------------------
 
+// Every beat of a delivered frame, in stream order. prov, seq and empty are
+// valid with sof, and empty marks a frame with COUNT of zero.
 typedef struct packed {
   logic                        beat;
   sw_pkg::sw_kind_e            kind;
   logic                        sof;
   logic                        eof;
+  logic                        last_payload;
   logic [W-1:0]                data;
   logic                        prov;
   logic [sw_pkg::SW_SEQ_W-1:0] seq;
-  logic                        bank;
-  logic [PHASE_W-1:0]          phase;
-  logic [sw_pkg::SW_PSN_W-1:0] psn;
-  logic                        has_next;
-  logic [sw_pkg::SW_PSN_W-1:0] psn_last;
+  logic                        empty;
 } ebeat_t;
+
+// Unload beats in the command issued this cycle, and output queue credit
+typedef struct packed {
+  logic [1:0] count;
+} eunload_t;
+
+typedef struct packed {
+  logic credit;
+} ecredit_t;
 
 // ----------------------------------------------------------------------------
 // Sequencer command to every node
 // ----------------------------------------------------------------------------
+
+// Unload of one delivered payload beat. The beat holds W bits from bit phase
+// of packet psn, and from bit 0 of packet psn + 1 when has_next is set.
+// shifted[0] and shifted[1] tell whether packet psn and packet psn + 1 were
+// shifted (one) or skipped (zero). done is set when the beat holds the last
+// bit of packet psn, which frees that packet's window entry.
+typedef struct packed {
+  logic                        valid;
+  logic                        bank;
+  logic [PHASE_W-1:0]          phase;
+  logic [sw_pkg::SW_PSN_W-1:0] psn;
+  logic                        has_next;
+  logic [1:0]                  shifted;
+  logic                        done;
+} unload_t;
 
 typedef struct packed {
   logic                        frame;
@@ -129,12 +152,11 @@ typedef struct packed {
   logic [sw_pkg::SW_PSN_W-1:0] psn;
   logic                        has_next;
   logic                        ends;
-  logic                        skip;
-  logic [sw_pkg::SW_PSN_W-1:0] skip_count;
   logic                        verdict;
   logic                        commit;
   logic                        invalidate;
   logic                        capture;
+  unload_t [1:0]               unload;
 } cmd_t;
 
 typedef struct packed {
@@ -144,18 +166,11 @@ typedef struct packed {
 } nstat_t;
 
 // ----------------------------------------------------------------------------
-// Egress request to every node and merged reply
+// Node reply to an unload, merged by the OR tree
 // ----------------------------------------------------------------------------
 
+// Lanes W-1:0 answer unload[0] of the command and lanes 2W-1:W unload[1]
 typedef struct packed {
-  logic                        valid;
-  logic                        bank;
-  logic [PHASE_W-1:0]          phase;
-  logic [sw_pkg::SW_PSN_W-1:0] psn;
-  logic                        has_next;
-} ereq_t;
-
-typedef struct packed {
-  logic [W-1:0] data;
-  logic [W-1:0] own;
-} ersp_t;
+  logic [2*W-1:0] data;
+  logic [2*W-1:0] own;
+} reply_t;

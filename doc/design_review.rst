@@ -150,3 +150,26 @@ its outcome on the design as built.
      - No node shifts until every enabled node has finished its handshake
        or timed out. The window budget T_W includes this.
      - ``review_d``
+   * - RA-1
+     - Unload without a bank: at P = 4,096 the next pattern's frame start
+       (bank 1, node 3 added at offset 0, node 0 moved) reaches the nodes
+       before the last pattern's unloads, so node 3 returns a stale entry and
+       node 0 answers at the wrong offset under a good CRC
+     - High
+     - Every unload beat carries its frame's bank and is answered from that
+       bank's map. Window entries hold a valid bit and their bank, and
+       unload-only commands continue during the capture window.
+     - Not yet run. Planned: join and leave at P_MAX and at P = 3W/2 with the
+       slowest acknowledge, both builds
+   * - RA-2
+     - Skipped packets: at W = 32, P = 48 an overrun skips PSN 103 onward,
+       the egress echoes stimulus, expected and mask bits in owned positions,
+       and the beat holding the end of PSN 102 and the start of PSN 103 loses
+       PSN 102's response or returns PSN 99 of the previous frame
+     - High
+     - Each unload beat states per packet whether it was shifted. Nodes
+       answer skipped packets with owned lanes and zero data, and the
+       boundary beat is unloaded with its shifted part answered.
+     - Not yet run. Planned: overrun in mid-pattern in stream and compare
+       mode on both builds, payload checked bit by bit against the reference
+       model

@@ -178,11 +178,12 @@ as items are written and attaches its decisions (commit, invalidate, capture)
 to them. A control item carries the number of stimulus beats written before
 it and is issued once exactly those beats have been issued.
 
-Every delivered payload beat gets one unload item, with the fields of
-``unload_t`` except ``valid`` and the PSN of the last packet it touches
-(``psn + has_next``). The item of a beat is held in a register until the next
-beat of its frame has been classified, because an overrun on the next beat
-can still turn its second packet into a skipped one.
+Every payload beat written to the stimulus FIFO also gets one unload item.
+It holds the bank, phase, PSN, ``has_next`` and ``done`` of the beat and the
+PSN of the last packet it touches (``psn + has_next``). It holds no shifted
+flags, because an overrun later in a long packet can still skip a packet
+whose first beats were queued. The flags are set when the item is released
+(section 3.4).
 
 3.3 Overrun and admission
 -------------------------
@@ -193,9 +194,10 @@ every later packet of the frame are skipped. The beat and the rest of the
 frame's payload are not queued. In their place the sequencer writes at once a
 skip item with the remaining PSN count to the control queue and a single run
 item to the unload queue, holding the bank, phase, PSN and beat count of the
-remaining payload. Packets before the skipped one stay shifted. The beat that
-holds the end of the last shifted packet and the start of the first skipped
-one is therefore unloaded with ``shifted`` equal to ``2'b01``.
+remaining payload. Packets before the skipped one stay shifted. Queued beats
+of the skipped packet are unloaded with its ``shifted`` flag clear, and the
+beat that holds the end of the last shifted packet and the start of the first
+skipped one is unloaded with ``shifted`` equal to ``2'b01``.
 
 A frame start is admitted only when the control queue and the unload queue
 both have at least R_A free entries. Otherwise the frame is fully overrun.
@@ -240,6 +242,13 @@ expands a run item into beats, two per cycle, by stepping the phase by W and
 the PSN by one whenever the phase passes P, and every beat of a run has
 ``shifted`` equal to zero. Beats of different frames may share a command,
 because every unload beat carries its own bank.
+
+Each issued skip enters a skip list of four PSN ranges, and a skip item waits
+while the list is full. A released beat item gets ``shifted`` clear for every
+packet that lies in one of the two oldest ranges, and set otherwise. A range
+leaves the list once a beat touching its last packet has been released. A
+beat never touches two ranges, because a range runs to the end of its frame,
+so two ranges serve the two beats of one command.
 
 A command whose shift part ends packet p is issued only when every shifted
 packet q with p - q of at least 4 (modulo 2^16) has had its ``done`` beat
@@ -482,7 +491,7 @@ cycles more, so a node never answers an unload from a rewritten map.
 The latency from a payload beat at ``pkt_in`` to the same beat at
 ``pkt_out`` is given in the interface specification (section Frames of
 Egress). Its fixed part D_0 adds the framer delay D_F, the ingest delay (4),
-the unload item register (1), the stimulus FIFO (2), L_R, L_M and the send
+the stimulus FIFO (2), the unload release (1), L_R, L_M and the send
 register (1). D_F is at most 3 + 2 x 32 / W cycles as the framer is built, so
 D_0 is 27 cycles in the large build and 31 in the small build.
 

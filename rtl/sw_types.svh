@@ -100,8 +100,8 @@ typedef struct packed {
 // Sequencer to egress
 // ----------------------------------------------------------------------------
 
-// Every beat of a delivered frame, in stream order. prov, seq and empty are
-// valid with sof, and empty marks a frame with COUNT of zero.
+// Every beat of a delivered frame, in stream order. prov, seq, bank and
+// empty are valid with sof, and empty marks a frame with COUNT of zero.
 typedef struct packed {
   logic                        beat;
   sw_pkg::sw_kind_e            kind;
@@ -111,6 +111,7 @@ typedef struct packed {
   logic [W-1:0]                data;
   logic                        prov;
   logic [sw_pkg::SW_SEQ_W-1:0] seq;
+  logic                        bank;
   logic                        empty;
 } ebeat_t;
 

@@ -17,7 +17,7 @@ package sw_build_pkg;
       mems_per_group: 2,
       fuse_bits: 128,
       packet_max: 128,
-      beat_fifo_depth: 64,
+      beat_fifo_depth: 128,
       ctrl_depth: 32,
       unload_depth: 64,
       egress_depth: 32,

@@ -40,8 +40,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/sw_slot_sched.sv" -match "*'wval'[29:23]"
 // verdict bits are not read.
 lint_off -rule UNUSEDSIGNAL -file "*/sw_seq_ingest.sv" -match "*'d'[1:0]"
 
-// The shift sequencer counts the frames in flight from the same head item.
-lint_off -rule UNUSEDSIGNAL -file "*/sw_seq_issue.sv" -match "*'ctrl_head'[19]"
+// The control queue is read one item per cycle, so its second head is open.
+lint_off -rule UNUSEDSIGNAL -file "*/sw_shift_seq.sv" -match "*'ctrl_head'*"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_shift_seq.sv" -match "*'ctrl_valid'[1]"
 
 // ----------------------------------------------------------------------------
 // Outputs read only by assertions
@@ -50,8 +51,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/sw_seq_issue.sv" -match "*'ctrl_head'[19]"
 // These submodule outputs feed only the assertions, which the synthesis pass
 // leaves out.
 lint_off -rule UNUSEDSIGNAL -file "*/sw_framer.sv" -match "*'trk_idle'"
-lint_off -rule UNUSEDSIGNAL -file "*/sw_shift_seq.sv" -match "*'fifo_full'"
-lint_off -rule UNUSEDSIGNAL -file "*/sw_shift_seq.sv" -match "*'fifo_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'record_count'"
 
 // Burst tracker occupancy and head length feed the RLAST and depth checks.

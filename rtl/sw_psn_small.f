@@ -14,6 +14,8 @@ rtl/framer/sw_delin.sv
 rtl/framer/sw_framer.sv
 rtl/sched/sw_slot_sched.sv
 rtl/sched/sw_seq_ingest.sv
+rtl/sched/sw_seq_queue.sv
+rtl/sched/sw_seq_unload.sv
 rtl/sched/sw_seq_issue.sv
 rtl/sched/sw_shift_seq.sv
 rtl/node/sw_node_cmp.sv

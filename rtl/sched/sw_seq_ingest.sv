@@ -9,21 +9,35 @@ module sw_seq_ingest #(
     parameter type ebeat_t = sw_build_pkg::ebeat_t,
     parameter type beat_item_t = logic,
     parameter type ctrl_item_t = logic,
-    localparam int unsigned COUNT_W = $clog2(CFG.beat_fifo_depth + 1)
+    parameter type unload_item_t = logic,
+    localparam int unsigned BEAT_COUNT_W = $clog2(CFG.beat_fifo_depth + 1),
+    localparam int unsigned CTRL_COUNT_W = $clog2(CFG.ctrl_depth + 1),
+    localparam int unsigned UNLOAD_COUNT_W = $clog2(CFG.unload_depth + 1),
+    localparam int unsigned RUN_W = $clog2(CFG.unload_depth) + 1,
+    localparam int unsigned RUN_BEATS_W = sw_pkg::SW_COUNT_W + $clog2(CFG.packet_max) + 1
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  fstream_t                         in,
-    input  bank_t              [        1:0] bank,
-    input  logic               [COUNT_W-1:0] beat_count,
-    output logic                             beat_push,
-    output beat_item_t                       beat_item,
-    output logic                             ctrl_push,
-    output ctrl_item_t                       ctrl_item,
-    output ebeat_t                           ebeat,
-    output logic                             pattern_open,
-    output logic                             open_bank,
-    output sw_pkg::sw_events_t               events
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  fstream_t                              in,
+    input  bank_t              [             1:0] bank,
+    input  logic               [BEAT_COUNT_W-1:0] beat_count,
+    input  logic               [CTRL_COUNT_W-1:0] ctrl_count,
+    input  logic             [UNLOAD_COUNT_W-1:0] unload_count,
+    input  logic                                  capture_pop,
+    output logic                                  beat_push,
+    output beat_item_t                            beat_item,
+    output logic                                  ctrl_push,
+    output ctrl_item_t                            ctrl_item,
+    output logic                                  unload_push,
+    output unload_item_t                          unload_item,
+    output logic               [       RUN_W-1:0] run_wr,
+    output logic                                  run_open,
+    output logic               [ RUN_BEATS_W-1:0] run_arrived,
+    output ebeat_t                                ebeat,
+    output logic               [             1:0] handoff,
+    output logic                                  pattern_open,
+    output logic                                  open_bank,
+    output sw_pkg::sw_events_t                    events
 );
 
   import sw_pkg::*;
@@ -34,6 +48,11 @@ module sw_seq_ingest #(
   localparam int unsigned REACH_W = PLEN_W + 1;
   localparam int unsigned TOTAL_W = SW_PATLEN_W + 1;
   localparam int unsigned DEPTH = CFG.beat_fifo_depth;
+  localparam int unsigned BITS_W = SW_COUNT_W + PLEN_W;
+  localparam int unsigned W_LOG = $clog2(W);
+  localparam int unsigned RESERVE =
+      sw_admit_reserve(CFG.bus_width, CFG.tree_levels, CFG.beat_fifo_depth);
+  localparam int unsigned CAPTURES_W = $clog2(CFG.ctrl_depth + 1);
 
   // The verdict trails its frame's eof beat by up to four cycles. Delaying
   // the stream by that much lets every frame end be written with its verdict.
@@ -124,12 +143,17 @@ module sw_seq_ingest #(
   logic                     in_frame;
   logic   [     PLEN_W-1:0] plen;
   logic   [SW_PATLEN_W-1:0] patlen;
+  logic   [ SW_COUNT_W-1:0] frame_count;
+  logic   [     BITS_W-1:0] frame_bits;
+  logic   [RUN_BEATS_W-1:0] frame_beats;
+  logic   [RUN_BEATS_W-1:0] beat_index;
   logic   [    PHASE_W-1:0] phase;
   logic   [   SW_PSN_W-1:0] psn;
   logic   [   SW_PSN_W-1:0] psn_plus_one;
+  logic   [   SW_PSN_W-1:0] start_psn;
   logic   [   SW_PSN_W-1:0] end_psn;
-  logic   [   SW_PSN_W-1:0] skip_psn;
   logic                     overrun;
+  logic                     refused;
   logic                     start_pending;
   logic                     frame_inpat;
   logic   [   SW_SEQ_W-1:0] frame_seq;
@@ -140,6 +164,12 @@ module sw_seq_ingest #(
   logic   [   SW_SEQ_W-1:0] frame_miss;
   logic                     frame_miss_unknown;
   track_t                   track;
+  logic   [ CAPTURES_W-1:0] captures;
+
+  // The payload length in beats is ceil(COUNT x P / W). The product is
+  // registered one cycle after the sync beat, which is ready for the first
+  // payload beat because sync and header take at least two beats.
+  assign frame_beats = RUN_BEATS_W'((BITS_W'(frame_bits) + BITS_W'(W - 1)) >> W_LOG);
 
   // --------------------------------------------------------------------------
   // Beat tagging
@@ -150,14 +180,35 @@ module sw_seq_ingest #(
   logic                     beat_beyond;
   logic                     beat_has_next;
   logic   [    PHASE_W-1:0] next_phase;
+  logic                     beat_last;
+  logic                     queue_short;
   logic                     beat_overrun;
+  logic                     refused_first;
 
   assign reach         = REACH_W'(phase) + REACH_W'(W);
   assign beat_ends     = reach >= REACH_W'(plen);
   assign beat_beyond   = reach > REACH_W'(plen);
   assign beat_has_next = beat_ends && beat_beyond && (psn_plus_one != end_psn);
   assign next_phase    = beat_ends ? PHASE_W'(reach - REACH_W'(plen)) : PHASE_W'(reach);
-  assign beat_overrun  = d_payload && in_frame && !overrun && (beat_count == COUNT_W'(DEPTH));
+  assign beat_last     = (beat_index + 1'b1 == frame_beats);
+
+  // A beat overruns when the stimulus FIFO is full or the unload queue is
+  // down to the admission reserve. Stopping at the reserve, and not at the
+  // one entry the run item needs, keeps room for the run items of the fully
+  // overrun frames that can follow.
+  assign queue_short   = (beat_count == BEAT_COUNT_W'(DEPTH)) ||
+                         (unload_count > UNLOAD_COUNT_W'(CFG.unload_depth - RESERVE));
+  assign beat_overrun  = d_payload && in_frame && !overrun && !refused && queue_short;
+  assign refused_first = d_payload && in_frame && refused && (beat_index == '0);
+
+  // --------------------------------------------------------------------------
+  // Admission
+  // --------------------------------------------------------------------------
+
+  logic admit;
+
+  assign admit = (ctrl_count <= CTRL_COUNT_W'(CFG.ctrl_depth - RESERVE)) &&
+                 (unload_count <= UNLOAD_COUNT_W'(CFG.unload_depth - RESERVE));
 
   // --------------------------------------------------------------------------
   // Pattern tracker, frame start rules
@@ -202,6 +253,10 @@ module sw_seq_ingest #(
   logic                      end_inpat;
   logic                      end_crc_ok;
   logic                      end_last;
+  logic                      end_false_sync;
+  logic                      end_ovr_base;
+  logic                      end_would_capture;
+  logic                      capture_busy;
   logic                      end_overrun;
   logic    [SW_PATLEN_W-1:0] end_patlen;
   logic                      end_record;
@@ -213,25 +268,35 @@ module sw_seq_ingest #(
   logic    [   SW_SEQ_W-1:0] end_miss;
   logic                      end_miss_unknown;
 
+  // A capture item that is issued in this cycle no longer waits
+  assign capture_busy = (captures > CAPTURES_W'(1)) || ((captures == CAPTURES_W'(1)) && !capture_pop);
+
   always_comb begin
-    end_base         = d_adopt ? start_track : track;
-    end_inpat        = d_adopt ? start_inpat : frame_inpat;
-    end_crc_ok       = d_adopt ? 1'b1 : vrd_ok;
-    end_last         = d_adopt ? d.desc.last : frame_last;
-    end_overrun      = d_adopt ? 1'b0 : overrun;
-    end_patlen       = d_adopt ? desc_patlen : patlen;
-    end_miss         = d_adopt ? d.desc.miss : frame_miss;
-    end_miss_unknown = d_adopt ? d.desc.miss_unknown : frame_miss_unknown;
+    end_base          = d_adopt ? start_track : track;
+    end_inpat         = d_adopt ? start_inpat : frame_inpat;
+    end_crc_ok        = d_adopt ? 1'b1 : vrd_ok;
+    end_last          = d_adopt ? d.desc.last : frame_last;
+    end_ovr_base      = !d_adopt && (overrun || refused);
+    end_patlen        = d_adopt ? desc_patlen : patlen;
+    end_miss          = d_adopt ? d.desc.miss : frame_miss;
+    end_miss_unknown  = d_adopt ? d.desc.miss_unknown : frame_miss_unknown;
+    end_false_sync    = !d_adopt && frame_prov && !vrd_ok;
 
-    end_track        = end_base;
-    end_record       = 1'b1;
-    end_commit       = 1'b0;
-    end_invalidate   = 1'b0;
-    end_capture      = 1'b0;
-    end_suppress     = 1'b0;
-    end_cap          = SW_CAP_NONE;
+    // A LAST frame that would queue a second capture is an overrun
+    end_would_capture = !d_adopt && !end_false_sync && end_last && end_inpat &&
+        end_base.clean && end_crc_ok && !end_ovr_base &&
+        (end_base.total == TOTAL_W'(end_patlen));
+    end_overrun       = end_ovr_base || (end_would_capture && capture_busy);
 
-    if (!d_adopt && frame_prov && !vrd_ok) begin
+    end_track         = end_base;
+    end_record        = 1'b1;
+    end_commit        = 1'b0;
+    end_invalidate    = 1'b0;
+    end_capture       = 1'b0;
+    end_suppress      = 1'b0;
+    end_cap           = SW_CAP_NONE;
+
+    if (end_false_sync) begin
       // False sync: no record, and the pattern can no longer capture
       end_record      = 1'b0;
       end_track.clean = 1'b0;
@@ -271,6 +336,7 @@ module sw_seq_ingest #(
     end_rec.cap       = end_cap;
   end
 
+  // Stimulus beats
   always_comb begin
     beat_push          = 1'b0;
     beat_item          = '0;
@@ -281,30 +347,58 @@ module sw_seq_ingest #(
     beat_item.frame    = start_pending;
     beat_item.first    = frame_first;
     beat_item.bank     = frame_bank;
-    if (d_payload && in_frame && !overrun && !beat_overrun) beat_push = 1'b1;
+    if (d_payload && in_frame && !overrun && !refused && !beat_overrun) beat_push = 1'b1;
+  end
 
+  // Unload items, one per queued beat and one run for the rest of a frame
+  always_comb begin
+    unload_push          = beat_push || beat_overrun || refused_first;
+    unload_item          = '0;
+    unload_item.run      = beat_overrun || refused_first;
+    unload_item.bank     = frame_bank;
+    unload_item.phase    = phase;
+    unload_item.psn      = psn;
+    unload_item.psn_last = beat_has_next ? psn_plus_one : psn;
+    unload_item.has_next = beat_has_next;
+    unload_item.done     = beat_ends;
+    unload_item.count    = frame_beats - beat_index;
+    unload_item.listed   = beat_overrun;
+    unload_item.full     = refused_first;
+  end
+
+  // Control items: frame start, skip, verdict
+  always_comb begin
     ctrl_push = 1'b0;
     ctrl_item = '0;
-    if (d_sof && start_invalidate) begin
+    if (d_sof && start_invalidate && admit) begin
       ctrl_push            = 1'b1;
       ctrl_item.frame      = 1'b1;
       ctrl_item.first      = d.desc.first;
       ctrl_item.bank       = d.desc.bank;
       ctrl_item.invalidate = 1'b1;
     end
+    if (beat_overrun) begin
+      ctrl_push            = 1'b1;
+      ctrl_item.frame      = start_pending;
+      ctrl_item.first      = frame_first;
+      ctrl_item.bank       = frame_bank;
+      ctrl_item.skip       = 1'b1;
+      ctrl_item.listed     = 1'b1;
+      ctrl_item.psn        = psn;
+      ctrl_item.skip_count = SW_COUNT_W'(end_psn - psn);
+    end
     if (d_eof || d_adopt) begin
       ctrl_push            = 1'b1;
       ctrl_item.frame      = d_eof && start_pending;
       ctrl_item.first      = frame_first;
       ctrl_item.bank       = d_adopt ? d.desc.bank : frame_bank;
-      ctrl_item.skip       = end_overrun;
-      ctrl_item.psn        = skip_psn;
-      ctrl_item.skip_count = SW_COUNT_W'(end_psn - skip_psn);
+      ctrl_item.skip       = d_eof && refused && (frame_count != '0);
+      ctrl_item.psn        = start_psn;
+      ctrl_item.skip_count = frame_count;
       ctrl_item.verdict    = !d_adopt;
       ctrl_item.commit     = end_commit;
       ctrl_item.invalidate = end_invalidate;
       ctrl_item.capture    = end_capture;
-      ctrl_item.frame_done = 1'b1;
       ctrl_item.record     = end_record;
       ctrl_item.rec        = end_rec;
     end
@@ -319,12 +413,16 @@ module sw_seq_ingest #(
       in_frame           <= 1'b0;
       plen               <= '0;
       patlen             <= '0;
+      frame_count        <= '0;
+      frame_bits         <= '0;
+      beat_index         <= '0;
       phase              <= '0;
       psn                <= '0;
       psn_plus_one       <= SW_PSN_W'(1);
+      start_psn          <= '0;
       end_psn            <= '0;
-      skip_psn           <= '0;
       overrun            <= 1'b0;
+      refused            <= 1'b0;
       start_pending      <= 1'b0;
       frame_inpat        <= 1'b0;
       frame_seq          <= '0;
@@ -335,15 +433,24 @@ module sw_seq_ingest #(
       frame_miss         <= '0;
       frame_miss_unknown <= 1'b0;
       track              <= '0;
+      captures           <= '0;
+      run_wr             <= '0;
+      run_open           <= 1'b0;
+      run_arrived        <= '0;
     end else begin
+      frame_bits <= BITS_W'(frame_count) * BITS_W'(plen);
       if (d_sof) begin
         in_frame           <= 1'b1;
         plen               <= bank[d.desc.bank].plen;
         patlen             <= desc_patlen;
+        frame_count        <= d.desc.count;
+        beat_index         <= '0;
         phase              <= '0;
+        start_psn          <= psn;
         end_psn            <= psn + SW_PSN_W'(d.desc.count);
         overrun            <= 1'b0;
-        start_pending      <= !start_invalidate;
+        refused            <= !admit;
+        start_pending      <= admit && !start_invalidate;
         frame_inpat        <= start_inpat;
         frame_seq          <= d.desc.seq;
         frame_first        <= d.desc.first;
@@ -353,25 +460,39 @@ module sw_seq_ingest #(
         frame_miss         <= d.desc.miss;
         frame_miss_unknown <= d.desc.miss_unknown;
         track              <= start_track;
+
+        // A refused frame takes its frame start with the verdict item
+        if (!admit) start_pending <= 1'b1;
       end
+
       if (d_payload && in_frame) begin
-        phase <= next_phase;
+        beat_index <= beat_index + 1'b1;
+        phase      <= next_phase;
         if (beat_ends) begin
           psn          <= psn_plus_one;
           psn_plus_one <= psn_plus_one + 1'b1;
         end
-        if (beat_push) start_pending <= 1'b0;
-        if (beat_overrun) begin
-          overrun  <= 1'b1;
-          skip_psn <= psn;
+        if (beat_push || beat_overrun) start_pending <= 1'b0;
+        if (beat_overrun) overrun <= 1'b1;
+        if (beat_overrun || refused_first) begin
+          run_wr      <= run_wr + 1'b1;
+          run_open    <= 1'b1;
+          run_arrived <= RUN_BEATS_W'(1);
+        end else if (run_open) begin
+          run_arrived <= run_arrived + 1'b1;
         end
       end
+
       if (d_eof) begin
         in_frame      <= 1'b0;
         start_pending <= 1'b0;
+        run_open      <= 1'b0;
         track         <= end_track;
       end
       if (d_adopt) track <= end_track;
+
+      captures <= captures + CAPTURES_W'(ctrl_push && ctrl_item.capture) -
+          CAPTURES_W'(capture_pop);
     end
   end
 
@@ -384,28 +505,26 @@ module sw_seq_ingest #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ebeat  <= '0;
-      events <= '0;
+      ebeat   <= '0;
+      handoff <= '0;
+      events  <= '0;
     end else begin
-      ebeat      <= '0;
-      ebeat.beat <= d.beat;
-      ebeat.kind <= d.kind;
-      ebeat.sof  <= d.sof;
-      ebeat.eof  <= d.eof;
-      ebeat.data <= d.data;
-      ebeat.prov <= d_sof ? d.desc.prov : frame_prov;
-      ebeat.seq  <= d_sof ? d.desc.seq : frame_seq;
-      ebeat.bank <= d_sof ? d.desc.bank : frame_bank;
-      if (d_payload) begin
-        ebeat.phase    <= phase;
-        ebeat.psn      <= psn;
-        ebeat.has_next <= beat_has_next;
-        ebeat.psn_last <= beat_has_next ? psn_plus_one : psn;
-      end
+      ebeat              <= '0;
+      ebeat.beat         <= d.beat;
+      ebeat.kind         <= d.kind;
+      ebeat.sof          <= d.sof;
+      ebeat.eof          <= d.eof;
+      ebeat.data         <= d.data;
+      ebeat.prov         <= d_sof ? d.desc.prov : frame_prov;
+      ebeat.seq          <= d_sof ? d.desc.seq : frame_seq;
+      ebeat.empty        <= d_sof && (d.desc.count == '0);
+      ebeat.last_payload <= d_payload && in_frame && beat_last;
+      handoff            <= '0;
+      handoff[d.desc.bank] <= d_sof || d_adopt;
 
-      events            <= '0;
-      events.abandoned  <= (d_sof || d_adopt) && start_abandon;
-      events.suppressed <= (d_eof || d_adopt) && end_suppress;
+      events             <= '0;
+      events.abandoned   <= (d_sof || d_adopt) && start_abandon;
+      events.suppressed  <= (d_eof || d_adopt) && end_suppress;
       if ((d_eof || d_adopt) && end_record) begin
         events.frame_ok <= end_crc_ok;
         events.crc_err  <= !end_crc_ok;
@@ -448,6 +567,23 @@ module sw_seq_ingest #(
   assert property (@(posedge clk) disable iff (!rst_n) !(d_sof && (d_eof || d_adopt)));
   a_psn_plus_one :
   assert property (@(posedge clk) disable iff (!rst_n) psn_plus_one == psn + 1'b1);
+  a_run_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    unload_push && unload_item.run |-> unload_item.count != '0);
+  a_skip_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_overrun |-> psn != end_psn);
+  a_one_item_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0({d_sof && start_invalidate && admit, beat_overrun, d_eof || d_adopt}));
+  a_frame_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    d_payload && in_frame |-> beat_index < frame_beats);
+  a_last_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    d_payload && in_frame && beat_last |-> reach >= REACH_W'(plen) && psn_plus_one == end_psn);
+  a_run_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run_open |-> run_arrived != '0);
   a_frame_padding :
   assert property (@(posedge clk) disable iff (!rst_n)
     d_payload && beat_ends && !beat_has_next && beat_beyond |-> psn + 1'b1 == end_psn);

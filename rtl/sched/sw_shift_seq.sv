@@ -1,5 +1,5 @@
 // ============================================================================
-// sw_shift_seq.sv : shift sequencer with stimulus FIFO
+// sw_shift_seq.sv : shift sequencer with stimulus and unload queues
 // ============================================================================
 
 module sw_shift_seq #(
@@ -7,36 +7,43 @@ module sw_shift_seq #(
     parameter type bank_t = sw_build_pkg::bank_t,
     parameter type fstream_t = sw_build_pkg::fstream_t,
     parameter type cmd_t = sw_build_pkg::cmd_t,
+    parameter type unload_t = sw_build_pkg::unload_t,
     parameter type nstat_t = sw_build_pkg::nstat_t,
-    parameter type ebeat_t = sw_build_pkg::ebeat_t
+    parameter type ebeat_t = sw_build_pkg::ebeat_t,
+    parameter type eunload_t = sw_build_pkg::eunload_t,
+    parameter type ecredit_t = sw_build_pkg::ecredit_t
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  fstream_t                                  in,
-    input  bank_t              [                 1:0] bank,
-    output cmd_t                                      cmd,
-    input  nstat_t                                    stat,
-    output ebeat_t                                    ebeat,
-    output logic               [sw_pkg::SW_PSN_W-1:0] resolved_psn,
-    input  logic               [sw_pkg::SW_PSN_W-1:0] egress_psn,
-    output logic                                      rec_valid,
-    output sw_pkg::sw_record_t                        rec,
-    output logic               [                 1:0] in_use,
-    output logic                                      pattern_open,
-    output logic                                      capture_active,
-    output sw_pkg::sw_events_t                        events
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  fstream_t                       in,
+    input  bank_t              [      1:0] bank,
+    output cmd_t                           cmd,
+    input  nstat_t                         stat,
+    output ebeat_t                         ebeat,
+    output eunload_t                       eunload,
+    input  ecredit_t                       ecredit,
+    input  logic               [      1:0] egress_in_use,
+    output logic                           rec_valid,
+    output sw_pkg::sw_record_t             rec,
+    output logic               [      1:0] in_use,
+    output logic                           pattern_open,
+    output logic                           capture_active,
+    output sw_pkg::sw_events_t             events
 );
 
   import sw_pkg::*;
 
   localparam int unsigned W = CFG.bus_width;
   localparam int unsigned PHASE_W = $clog2(CFG.packet_max);
-  localparam int unsigned DEPTH = CFG.beat_fifo_depth;
-  localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned POS_W = PTR_W + 1;
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned CTRL_DEPTH = 32;
+  localparam int unsigned BEAT_DEPTH = CFG.beat_fifo_depth;
+  localparam int unsigned CTRL_DEPTH = CFG.ctrl_depth;
+  localparam int unsigned UNLOAD_DEPTH = CFG.unload_depth;
+  localparam int unsigned POS_W = $clog2(BEAT_DEPTH) + 1;
+  localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
   localparam int unsigned CTRL_COUNT_W = $clog2(CTRL_DEPTH + 1);
+  localparam int unsigned UNLOAD_COUNT_W = $clog2(UNLOAD_DEPTH + 1);
+  localparam int unsigned RUN_W = $clog2(UNLOAD_DEPTH) + 1;
+  localparam int unsigned RUN_BEATS_W = SW_COUNT_W + PHASE_W + 1;
   localparam int unsigned FLIGHT_W = 5;
 
   // --------------------------------------------------------------------------
@@ -53,14 +60,6 @@ module sw_shift_seq #(
     logic               bank;
   } beat_item_t;
 
-  // Fields of the second beat of a pair
-  typedef struct packed {
-    logic [W-1:0] data;
-    logic         ends;
-    logic         has_next;
-    logic         frame;
-  } pair_item_t;
-
   // pos is the number of beats written before the item, so the item is
   // issued once the read side has taken exactly those beats
   typedef struct packed {
@@ -69,203 +68,264 @@ module sw_shift_seq #(
     logic                  first;
     logic                  bank;
     logic                  skip;
+    logic                  listed;
     logic [SW_PSN_W-1:0]   psn;
     logic [SW_COUNT_W-1:0] skip_count;
     logic                  verdict;
     logic                  commit;
     logic                  invalidate;
     logic                  capture;
-    logic                  frame_done;
     logic                  record;
     sw_record_t            rec;
   } ctrl_item_t;
+
+  // A run stands for count beats of skipped packets from phase and psn to
+  // the end of its frame. full marks the run of a fully overrun frame, and
+  // listed a run whose skip enters the skip list.
+  typedef struct packed {
+    logic                   run;
+    logic                   bank;
+    logic [PHASE_W-1:0]     phase;
+    logic [SW_PSN_W-1:0]    psn;
+    logic [SW_PSN_W-1:0]    psn_last;
+    logic                   has_next;
+    logic                   done;
+    logic [RUN_BEATS_W-1:0] count;
+    logic                   listed;
+    logic                   full;
+  } unload_item_t;
 
   // --------------------------------------------------------------------------
   // Write side
   // --------------------------------------------------------------------------
 
-  logic                     beat_push;
-  beat_item_t               beat_item;
-  logic                     ctrl_push;
-  ctrl_item_t               ctrl_item;
-  ctrl_item_t               ctrl_entry;
-  logic       [COUNT_W-1:0] beat_count;
-  logic                     open_bank;
-  sw_events_t               ingest_events;
+  logic                                 beat_push;
+  beat_item_t                           beat_item;
+  logic                                 ctrl_push;
+  ctrl_item_t                           ctrl_item;
+  ctrl_item_t                           ctrl_entry;
+  logic                                 unload_push;
+  unload_item_t                         unload_item;
+  logic         [   BEAT_COUNT_W-1:0]   beat_count;
+  logic         [   CTRL_COUNT_W-1:0]   ctrl_count;
+  logic         [ UNLOAD_COUNT_W-1:0]   unload_count;
+  logic         [          POS_W-1:0]   beat_wr;
+  logic         [          RUN_W-1:0]   run_wr;
+  logic                                 run_open;
+  logic         [    RUN_BEATS_W-1:0]   run_arrived;
+  logic                                 capture_pop;
+  logic         [                1:0]   handoff;
+  logic                                 open_bank;
+  sw_events_t                           ingest_events;
 
   sw_seq_ingest #(
-      .CFG        (CFG),
-      .bank_t     (bank_t),
-      .fstream_t  (fstream_t),
-      .ebeat_t    (ebeat_t),
-      .beat_item_t(beat_item_t),
-      .ctrl_item_t(ctrl_item_t)
+      .CFG          (CFG),
+      .bank_t       (bank_t),
+      .fstream_t    (fstream_t),
+      .ebeat_t      (ebeat_t),
+      .beat_item_t  (beat_item_t),
+      .ctrl_item_t  (ctrl_item_t),
+      .unload_item_t(unload_item_t)
   ) u_ingest (
       .clk         (clk),
       .rst_n       (rst_n),
       .in          (in),
       .bank        (bank),
       .beat_count  (beat_count),
+      .ctrl_count  (ctrl_count),
+      .unload_count(unload_count),
+      .capture_pop (capture_pop),
       .beat_push   (beat_push),
       .beat_item   (beat_item),
       .ctrl_push   (ctrl_push),
       .ctrl_item   (ctrl_item),
+      .unload_push (unload_push),
+      .unload_item (unload_item),
+      .run_wr      (run_wr),
+      .run_open    (run_open),
+      .run_arrived (run_arrived),
       .ebeat       (ebeat),
+      .handoff     (handoff),
       .pattern_open(pattern_open),
       .open_bank   (open_bank),
       .events      (ingest_events)
   );
-
-  // --------------------------------------------------------------------------
-  // Stimulus beat FIFO
-  // --------------------------------------------------------------------------
-
-  beat_item_t             beat_mem     [DEPTH];
-  logic       [POS_W-1:0] beat_wr;
-  logic       [POS_W-1:0] beat_rd;
-  logic       [PTR_W-1:0] beat_rd_next;
-  logic       [      1:0] beat_pop;
-  beat_item_t             beat_head;
-  pair_item_t             beat_next;
-
-  assign beat_count   = COUNT_W'(beat_wr - beat_rd);
-  assign beat_rd_next = beat_rd[PTR_W-1:0] + 1'b1;
-  assign beat_head    = beat_mem[beat_rd[PTR_W-1:0]];
-
-  always_comb begin
-    beat_next.data     = beat_mem[beat_rd_next].data;
-    beat_next.ends     = beat_mem[beat_rd_next].ends;
-    beat_next.has_next = beat_mem[beat_rd_next].has_next;
-    beat_next.frame    = beat_mem[beat_rd_next].frame;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_wr <= '0;
-      beat_rd <= '0;
-    end else begin
-      beat_wr <= beat_wr + POS_W'(beat_push);
-      beat_rd <= beat_rd + POS_W'(beat_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_push) beat_mem[beat_wr[PTR_W-1:0]] <= beat_item;
-  end
-
-  // --------------------------------------------------------------------------
-  // Control item queue
-  // --------------------------------------------------------------------------
-
-  // The oldest item is held in a register in front of the FIFO, so the issue
-  // logic starts from a flop and not from the FIFO read mux. An item still
-  // reaches the head in the cycle after its push, as in a show-ahead FIFO.
-  ctrl_item_t                    ctrl_head;
-  logic                          ctrl_valid;
-  logic                          ctrl_pop;
-  logic                          head_load;
-  logic                          fifo_push;
-  logic                          fifo_pop;
-  ctrl_item_t                    fifo_head;
-  logic                          fifo_full;
-  logic                          fifo_empty;
-  logic       [CTRL_COUNT_W-1:0] fifo_count;
 
   always_comb begin
     ctrl_entry     = ctrl_item;
     ctrl_entry.pos = beat_wr;
   end
 
-  assign head_load = !ctrl_valid || ctrl_pop;
-  assign fifo_pop  = head_load && !fifo_empty;
-  assign fifo_push = ctrl_push && !(head_load && fifo_empty);
-
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_valid <= 1'b0;
-      ctrl_head  <= '0;
-    end else if (head_load) begin
-      ctrl_valid <= !fifo_empty || ctrl_push;
-      ctrl_head  <= fifo_empty ? ctrl_entry : fifo_head;
-    end
+    if (!rst_n) beat_wr <= '0;
+    else beat_wr <= beat_wr + POS_W'(beat_push);
   end
 
-  sw_fifo #(
+  // --------------------------------------------------------------------------
+  // Queues
+  // --------------------------------------------------------------------------
+
+  beat_item_t   [1:0] beat_head;
+  logic         [1:0] beat_valid;
+  logic         [1:0] beat_pop;
+  ctrl_item_t   [1:0] ctrl_head;
+  logic         [1:0] ctrl_valid;
+  logic               ctrl_pop;
+  unload_item_t [1:0] unload_head;
+  logic         [1:0] unload_valid;
+  logic         [1:0] unload_pop;
+
+  sw_seq_queue #(
+      .T    (beat_item_t),
+      .DEPTH(BEAT_DEPTH),
+      .BANKS(2)
+  ) u_beat_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (beat_push),
+      .push_data (beat_item),
+      .count     (beat_count),
+      .head      (beat_head),
+      .head_valid(beat_valid),
+      .pop       (beat_pop)
+  );
+
+  sw_seq_queue #(
       .T    (ctrl_item_t),
-      .DEPTH(CTRL_DEPTH)
-  ) u_ctrl_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (fifo_push),
-      .push_data(ctrl_entry),
-      .full     (fifo_full),
-      .pop      (fifo_pop),
-      .pop_data (fifo_head),
-      .empty    (fifo_empty),
-      .count    (fifo_count)
+      .DEPTH(CTRL_DEPTH),
+      .BANKS(1)
+  ) u_ctrl_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (ctrl_push),
+      .push_data (ctrl_entry),
+      .count     (ctrl_count),
+      .head      (ctrl_head),
+      .head_valid(ctrl_valid),
+      .pop       ({1'b0, ctrl_pop})
+  );
+
+  sw_seq_queue #(
+      .T    (unload_item_t),
+      .DEPTH(UNLOAD_DEPTH),
+      .BANKS(2)
+  ) u_unload_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (unload_push),
+      .push_data (unload_item),
+      .count     (unload_count),
+      .head      (unload_head),
+      .head_valid(unload_valid),
+      .pop       (unload_pop)
   );
 
   // --------------------------------------------------------------------------
-  // Read side
+  // Unload release
+  // --------------------------------------------------------------------------
+
+  logic                     skip_full;
+  logic                     skip_issue;
+  unload_t       [     1:0] unload;
+  logic          [     1:0] done_pop;
+  logic          [SW_PSN_W-1:0] rd_psn;
+
+  sw_seq_unload #(
+      .CFG          (CFG),
+      .bank_t       (bank_t),
+      .unload_t     (unload_t),
+      .unload_item_t(unload_item_t)
+  ) u_unload (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bank         (bank),
+      .head         (unload_head),
+      .head_valid   (unload_valid),
+      .pop          (unload_pop),
+      .rd_psn       (rd_psn),
+      .skip_issue   (skip_issue),
+      .skip_psn     (ctrl_head[0].psn),
+      .skip_count   (ctrl_head[0].skip_count),
+      .skip_full    (skip_full),
+      .run_wr       (run_wr),
+      .run_open     (run_open),
+      .run_arrived  (run_arrived),
+      .credit_return(ecredit.credit),
+      .unload       (unload),
+      .done_pop     (done_pop)
+  );
+
+  // --------------------------------------------------------------------------
+  // Command issue
   // --------------------------------------------------------------------------
 
   logic       capture_bank;
+  logic [1:0] unload_count_q;
   sw_events_t issue_events;
 
   sw_seq_issue #(
       .CFG        (CFG),
       .cmd_t      (cmd_t),
       .nstat_t    (nstat_t),
+      .unload_t   (unload_t),
       .beat_item_t(beat_item_t),
-      .pair_item_t(pair_item_t),
       .ctrl_item_t(ctrl_item_t)
   ) u_issue (
       .clk           (clk),
       .rst_n         (rst_n),
       .beat_head     (beat_head),
-      .beat_next     (beat_next),
-      .beat_count    (beat_count),
-      .beat_rd       (beat_rd),
+      .beat_valid    (beat_valid),
       .beat_pop      (beat_pop),
-      .ctrl_head     (ctrl_head),
-      .ctrl_valid    (ctrl_valid),
+      .ctrl_head     (ctrl_head[0]),
+      .ctrl_valid    (ctrl_valid[0]),
       .ctrl_pop      (ctrl_pop),
+      .skip_full     (skip_full),
+      .skip_issue    (skip_issue),
+      .unload        (unload),
+      .done_pop      (done_pop),
+      .rd_psn        (rd_psn),
       .cmd           (cmd),
+      .unload_count  (unload_count_q),
       .stat          (stat),
-      .egress_psn    (egress_psn),
-      .resolved_psn  (resolved_psn),
       .rec_valid     (rec_valid),
       .rec           (rec),
+      .capture_pop   (capture_pop),
       .capture_active(capture_active),
       .capture_bank  (capture_bank),
       .events        (issue_events)
   );
 
+  always_comb begin
+    eunload       = '0;
+    eunload.count = unload_count_q;
+  end
+
   // --------------------------------------------------------------------------
   // Banks in use
   // --------------------------------------------------------------------------
 
-  // Frames per bank from the descriptor at the input to the issue of the
-  // frame's last item
+  // Frames per bank from the descriptor at the input until the egress has
+  // taken the sync beat, or to the end item of an adopted frame. The count
+  // falls one cycle after the hand-off so that it overlaps the egress's own
+  // in_use, which is registered.
   logic [1:0][FLIGHT_W-1:0] flight;
   logic [1:0]               flight_inc;
-  logic [1:0]               flight_dec;
+  logic [1:0]               handoff_q;
 
   always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      flight_inc[b] = in.desc_valid && (in.desc.bank == 1'(b));
-      flight_dec[b] = ctrl_pop && ctrl_head.frame_done && (ctrl_head.bank == 1'(b));
-    end
+    for (int b = 0; b < 2; b++) flight_inc[b] = in.desc_valid && (in.desc.bank == 1'(b));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flight <= '0;
-      in_use <= '0;
+      flight    <= '0;
+      handoff_q <= '0;
+      in_use    <= '0;
     end else begin
+      handoff_q <= handoff;
       for (int b = 0; b < 2; b++) begin
-        flight[b] <= flight[b] + FLIGHT_W'(flight_inc[b]) - FLIGHT_W'(flight_dec[b]);
-        in_use[b] <= (flight[b] != '0) || flight_inc[b] ||
+        flight[b] <= flight[b] + FLIGHT_W'(flight_inc[b]) - FLIGHT_W'(handoff_q[b]);
+        in_use[b] <= (flight[b] != '0) || flight_inc[b] || egress_in_use[b] ||
             (pattern_open && (open_bank == 1'(b))) ||
             (capture_active && (capture_bank == 1'(b)));
       end
@@ -279,27 +339,28 @@ module sw_shift_seq #(
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic [CTRL_COUNT_W-1:0] ctrl_count;
-
-  assign ctrl_count = fifo_count + CTRL_COUNT_W'(ctrl_valid);
-
-  a_beat_fifo_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_count < COUNT_W'(DEPTH));
-  a_beat_fifo_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) COUNT_W'(beat_pop) <= beat_count);
+  a_beat_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_push |-> beat_count < BEAT_COUNT_W'(BEAT_DEPTH));
   a_ctrl_queue_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_push |-> ctrl_count < CTRL_COUNT_W'(CTRL_DEPTH) || ctrl_pop);
-  a_ctrl_fifo_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full || fifo_pop);
-  a_ctrl_head_first :
-  assert property (@(posedge clk) disable iff (!rst_n) !ctrl_valid |-> fifo_empty);
+    ctrl_push |-> ctrl_count < CTRL_COUNT_W'(CTRL_DEPTH));
+  a_unload_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    unload_push |-> unload_count < UNLOAD_COUNT_W'(UNLOAD_DEPTH));
   a_ctrl_after_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_valid |-> POS_W'(ctrl_head.pos - beat_rd) <= POS_W'(DEPTH));
+    ctrl_valid[0] |-> POS_W'(ctrl_head[0].pos - (beat_wr - POS_W'(beat_count))) <=
+      POS_W'(BEAT_DEPTH));
+  a_unload_beats_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    eunload.count == 2'(cmd.unload[0].valid) + 2'(cmd.unload[1].valid));
   a_flight_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(flight[0] == '1 && flight_inc[0]) && !(flight[1] == '1 && flight_inc[1]));
+  a_flight_handoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(flight[0] == '0 && handoff_q[0]) && !(flight[1] == '0 && handoff_q[1]));
 `endif
 
 endmodule

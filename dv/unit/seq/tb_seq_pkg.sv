@@ -63,6 +63,9 @@ package tb_seq_pkg;
     int             first_psn;
     int             gap_before;
     int             inner_gap;
+    int             idle_at;
+    int             idle_len;
+    int             eof_idx;
     int             nbeats;
     bit [BUS_W-1:0] payload      [];
     int             phase        [];
@@ -135,6 +138,18 @@ package tb_seq_pkg;
     bit inpat;
     int patlen[2];
 
+    function tb_tracker copy();
+      tb_tracker t;
+      t           = new();
+      t.open      = open;
+      t.open_bank = open_bank;
+      t.clean     = clean;
+      t.total     = total;
+      t.inpat     = inpat;
+      t.patlen    = patlen;
+      return t;
+    endfunction
+
     function void reset();
       open  = 0;
       clean = 0;
@@ -197,8 +212,19 @@ package tb_seq_pkg;
   // Scenario settings and generator
   // --------------------------------------------------------------------------
 
+  // One frame of a directed scenario, with an idle stretch inside its payload
   typedef struct {
-    string name;
+    bit first;
+    bit last;
+    bit bank;
+    int count;
+    int gap_before;
+    int idle_at;
+    int idle_len;
+  } tb_fixed_t;
+
+  typedef struct {
+    string     name;
     int    seed;
     int    frames;
     int    plen[2];
@@ -220,6 +246,12 @@ package tb_seq_pkg;
     bit    expect_no_overrun;
     bit    expect_overrun;
     bit    expect_pairs;
+    bit    check_replay;
+    bit    check_early_run;
+    bit    allow_overrun;
+    int    stall_from;
+    int    stall_len;
+    tb_fixed_t fixed[$];
   } tb_scenario_t;
 
   class tb_generator;
@@ -258,6 +290,8 @@ package tb_seq_pkg;
       f.inner_gap    = sc.inner_gap_pct;
       f.miss         = 0;
       f.miss_unknown = 0;
+      f.idle_at      = -1;
+      f.idle_len     = 0;
       return f;
     endfunction
 
@@ -327,6 +361,18 @@ package tb_seq_pkg;
     function void make_frames();
       int done;
       done = 0;
+      if (sc.fixed.size() != 0) begin
+        foreach (sc.fixed[i]) begin
+          tb_frame f;
+          f            = new_frame(sc.fixed[i].first, sc.fixed[i].last, sc.fixed[i].bank,
+                                   sc.fixed[i].count);
+          f.gap_before = sc.fixed[i].gap_before;
+          f.idle_at    = sc.fixed[i].idle_at;
+          f.idle_len   = sc.fixed[i].idle_len;
+          place(f);
+        end
+        return;
+      end
       while (done < sc.frames) begin
         int left;
         int nf;
@@ -432,7 +478,10 @@ package tb_seq_pkg;
         for (int b = 0; b < FIELD_BEATS; b++)
         beat(SW_KIND_SYNC, b == 0, 0, BUS_W'(SW_SYNC_WORD >> (b * BUS_W)), f);
         for (int b = 0; b < FIELD_BEATS; b++) beat(SW_KIND_HEADER, 0, 0, BUS_W'(rng.next()), f);
-        for (int b = 0; b < f.nbeats; b++) beat(SW_KIND_PAYLOAD, 0, 0, f.payload[b], f);
+        for (int b = 0; b < f.nbeats; b++) begin
+          if (b == f.idle_at) idle(f.idle_len);
+          beat(SW_KIND_PAYLOAD, 0, 0, f.payload[b], f);
+        end
         for (int b = 0; b < FIELD_BEATS; b++) begin
           fstream_t c;
           c      = '0;
@@ -445,7 +494,8 @@ package tb_seq_pkg;
         begin
           int eof_idx;
           int vrd_idx;
-          eof_idx = cycles.size() - 1;
+          eof_idx   = cycles.size() - 1;
+          f.eof_idx = eof_idx;
           vrd_idx = eof_idx + rng.range(1, 4);
           if (vrd_idx <= last_vrd) vrd_idx = last_vrd + 1;
           while (cycles.size() <= vrd_idx) idle(1);

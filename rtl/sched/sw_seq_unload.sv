@@ -1,0 +1,287 @@
+// ============================================================================
+// sw_seq_unload.sv : unload release, run expansion and output credit
+// ============================================================================
+
+module sw_seq_unload #(
+    parameter sw_pkg::sw_cfg_t CFG = sw_build_pkg::SW_CFG,
+    parameter type bank_t = sw_build_pkg::bank_t,
+    parameter type unload_t = sw_build_pkg::unload_t,
+    parameter type unload_item_t = logic,
+    localparam int unsigned RUN_W = $clog2(CFG.unload_depth) + 1,
+    localparam int unsigned RUN_BEATS_W = sw_pkg::SW_COUNT_W + $clog2(CFG.packet_max) + 1
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  bank_t              [                 1:0] bank,
+    input  unload_item_t       [                 1:0] head,
+    input  logic               [                 1:0] head_valid,
+    output logic               [                 1:0] pop,
+    input  logic               [sw_pkg::SW_PSN_W-1:0] rd_psn,
+    input  logic                                      skip_issue,
+    input  logic               [sw_pkg::SW_PSN_W-1:0] skip_psn,
+    input  logic             [sw_pkg::SW_COUNT_W-1:0] skip_count,
+    output logic                                      skip_full,
+    input  logic               [           RUN_W-1:0] run_wr,
+    input  logic                                      run_open,
+    input  logic               [     RUN_BEATS_W-1:0] run_arrived,
+    input  logic                                      credit_return,
+    output unload_t            [                 1:0] unload,
+    output logic               [                 1:0] done_pop
+);
+
+  import sw_pkg::*;
+
+  localparam int unsigned W = CFG.bus_width;
+  localparam int unsigned PHASE_W = $clog2(CFG.packet_max);
+  localparam int unsigned PLEN_W = PHASE_W + 1;
+  localparam int unsigned REACH_W = PLEN_W + 1;
+  localparam int unsigned OUT_DEPTH = CFG.out_depth;
+  localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned SKIPS = 4;
+  localparam int unsigned SKIP_W = $clog2(SKIPS);
+  localparam logic [SW_PSN_W-1:0] HALF = SW_PSN_W'(1 << (SW_PSN_W - 1));
+
+  typedef struct packed {
+    logic [SW_PSN_W-1:0]   start;
+    logic [SW_COUNT_W-1:0] count;
+  } range_t;
+
+  // Packet q has been shifted or skipped once the issue PSN lies past it
+  function automatic logic behind(logic [SW_PSN_W-1:0] issue, logic [SW_PSN_W-1:0] q);
+    return SW_PSN_W'(issue - q - 1'b1) < HALF;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Output credit
+  // --------------------------------------------------------------------------
+
+  logic [CREDIT_W-1:0] credit;
+  logic [         1:0] issued;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit <= CREDIT_W'(OUT_DEPTH);
+    end else begin
+      credit <= credit - CREDIT_W'(issued) + CREDIT_W'(credit_return);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Skip list
+  // --------------------------------------------------------------------------
+
+  range_t [SKIPS-1:0] skips;
+  logic   [SKIP_W-1:0] skip_head;
+  logic   [  SKIP_W:0] skip_fill;
+  logic                skip_pop;
+  range_t              skip_old;
+  range_t              skip_young;
+
+  assign skip_full  = (skip_fill == (SKIP_W + 1)'(SKIPS));
+  assign skip_old   = skips[skip_head];
+  assign skip_young = skips[skip_head+1'b1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skips     <= '0;
+      skip_head <= '0;
+      skip_fill <= '0;
+    end else begin
+      if (skip_issue) skips[skip_head+SKIP_W'(skip_fill)] <= '{start: skip_psn, count: skip_count};
+      skip_head <= skip_head + SKIP_W'(skip_pop);
+      skip_fill <= skip_fill + (SKIP_W + 1)'(skip_issue) - (SKIP_W + 1)'(skip_pop);
+    end
+  end
+
+  // A queued beat can touch only a range whose run has not finished, and
+  // those are the two oldest
+  function automatic logic skipped(logic [SW_PSN_W-1:0] q, range_t old_range,
+                                   range_t young_range, logic [SKIP_W:0] fill);
+    logic in_old;
+    logic in_young;
+    in_old   = (fill != '0) && (SW_PSN_W'(q - old_range.start) < SW_PSN_W'(old_range.count));
+    in_young = (fill > (SKIP_W + 1)'(1)) &&
+               (SW_PSN_W'(q - young_range.start) < SW_PSN_W'(young_range.count));
+    return in_old || in_young;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Run expansion
+  // --------------------------------------------------------------------------
+
+  logic                   run_active;
+  logic                   run_bank;
+  logic                   run_listed;
+  logic [     PLEN_W-1:0] run_plen;
+  logic [    PHASE_W-1:0] run_phase;
+  logic [   SW_PSN_W-1:0] run_psn;
+  logic [RUN_BEATS_W-1:0] run_left;
+  logic [RUN_BEATS_W-1:0] run_taken;
+  logic [      RUN_W-1:0] run_loaded;
+  logic                   run_current;
+  logic [RUN_BEATS_W-1:0] run_ready;
+  logic [            1:0] run_n;
+  logic                   run_load;
+  logic                   run_finish;
+  unload_t [1:0]          run_beat;
+  logic [PHASE_W-1:0]     step_phase [2];
+  logic [SW_PSN_W-1:0]    step_psn   [2];
+
+  // Only the run of the frame still arriving can outrun the ingest
+  assign run_current = run_open && (run_loaded == run_wr);
+  assign run_ready   = run_current ? (run_arrived - run_taken) : run_left;
+
+  // Beats of a run step the phase by W and the PSN at every packet end
+  always_comb begin
+    logic [PHASE_W-1:0]  phase_now;
+    logic [SW_PSN_W-1:0] psn_now;
+    logic [REACH_W-1:0]  reach;
+    phase_now = run_phase;
+    psn_now   = run_psn;
+    for (int i = 0; i < 2; i++) begin
+      logic last;
+      reach                 = REACH_W'(phase_now) + REACH_W'(W);
+      last                  = (run_left == RUN_BEATS_W'(i + 1));
+      run_beat[i]           = '0;
+      run_beat[i].valid     = 1'b1;
+      run_beat[i].bank      = run_bank;
+      run_beat[i].phase     = phase_now;
+      run_beat[i].psn       = psn_now;
+      run_beat[i].has_next  = (reach > REACH_W'(run_plen)) && !last;
+      run_beat[i].done      = (reach >= REACH_W'(run_plen));
+      if (reach >= REACH_W'(run_plen)) begin
+        phase_now = PHASE_W'(reach - REACH_W'(run_plen));
+        psn_now   = psn_now + 1'b1;
+      end else begin
+        phase_now = PHASE_W'(reach);
+      end
+      step_phase[i] = phase_now;
+      step_psn[i]   = psn_now;
+    end
+  end
+
+  always_comb begin
+    run_n = '0;
+    if (run_active && run_ready != '0 && credit != '0) run_n = 2'd1;
+    if (run_active && run_ready > RUN_BEATS_W'(1) && run_left > RUN_BEATS_W'(1) &&
+        credit > CREDIT_W'(1))
+      run_n = 2'd2;
+  end
+
+  assign run_finish = run_active && (run_n != '0) && (RUN_BEATS_W'(run_n) == run_left);
+  assign skip_pop   = run_finish && run_listed;
+
+  // A fully overrun frame has no skip ahead of its run, so its run starts
+  // at once. Any other run waits until its skip has been issued.
+  assign run_load = !run_active && head_valid[0] && head[0].run &&
+                    (head[0].full || behind(rd_psn, head[0].psn));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_active <= 1'b0;
+      run_bank   <= 1'b0;
+      run_listed <= 1'b0;
+      run_plen   <= '0;
+      run_phase  <= '0;
+      run_psn    <= '0;
+      run_left   <= '0;
+      run_taken  <= '0;
+      run_loaded <= '0;
+    end else begin
+      if (run_load) begin
+        run_active <= 1'b1;
+        run_bank   <= head[0].bank;
+        run_listed <= head[0].listed;
+        run_plen   <= bank[head[0].bank].plen;
+        run_phase  <= head[0].phase;
+        run_psn    <= head[0].psn;
+        run_left   <= head[0].count;
+        run_taken  <= '0;
+        run_loaded <= run_loaded + 1'b1;
+      end else if (run_n != '0) begin
+        run_phase  <= step_phase[run_n-1];
+        run_psn    <= step_psn[run_n-1];
+        run_left   <= run_left - RUN_BEATS_W'(run_n);
+        run_taken  <= run_taken + RUN_BEATS_W'(run_n);
+        if (run_finish) run_active <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Beat release
+  // --------------------------------------------------------------------------
+
+  logic    [1:0] item_go;
+  unload_t [1:0] item_beat;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      item_beat[i]            = '0;
+      item_beat[i].valid      = 1'b1;
+      item_beat[i].bank       = head[i].bank;
+      item_beat[i].phase      = head[i].phase;
+      item_beat[i].psn        = head[i].psn;
+      item_beat[i].has_next   = head[i].has_next;
+      item_beat[i].done       = head[i].done;
+      item_beat[i].shifted[0] = !skipped(head[i].psn, skip_old, skip_young, skip_fill);
+      item_beat[i].shifted[1] = head[i].has_next &&
+                                !skipped(head[i].psn_last, skip_old, skip_young, skip_fill);
+    end
+    item_go[0] = !run_active && head_valid[0] && !head[0].run &&
+                 behind(rd_psn, head[0].psn_last) && (credit != '0);
+    item_go[1] = item_go[0] && head_valid[1] && !head[1].run &&
+                 behind(rd_psn, head[1].psn_last) && (credit > CREDIT_W'(1));
+  end
+
+  always_comb begin
+    unload   = '0;
+    pop      = '0;
+    done_pop = '0;
+    issued   = '0;
+    if (run_active) begin
+      if (run_n != '0) unload[0] = run_beat[0];
+      if (run_n == 2'd2) unload[1] = run_beat[1];
+      issued = run_n;
+    end else if (run_load) begin
+      pop = 2'd1;
+    end else begin
+      if (item_go[0]) unload[0] = item_beat[0];
+      if (item_go[1]) unload[1] = item_beat[1];
+      pop      = 2'(item_go[0]) + 2'(item_go[1]);
+      issued   = pop;
+      done_pop = 2'(item_go[0] && item_beat[0].done && item_beat[0].shifted[0]) +
+                 2'(item_go[1] && item_beat[1].done && item_beat[1].shifted[0]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  a_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) credit <= CREDIT_W'(OUT_DEPTH));
+  a_credit_covers :
+  assert property (@(posedge clk) disable iff (!rst_n) CREDIT_W'(issued) <= credit);
+  a_skip_list_room :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_issue |-> !skip_full || skip_pop);
+  a_skip_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_pop |-> skip_fill != '0);
+  a_run_within_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run_current |-> run_taken <= run_arrived);
+  a_run_beats_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run_active |-> unload[0].shifted == '0 && unload[1].shifted == '0);
+  a_run_item_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) run_load |-> head[0].count != '0);
+  a_unload_after_shift :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!unload[0].valid || !unload[0].shifted[0] || behind(rd_psn, unload[0].psn)) &&
+    (!unload[1].valid || !unload[1].shifted[0] || behind(rd_psn, unload[1].psn)) &&
+    (!unload[0].valid || !unload[0].shifted[1] || behind(rd_psn, unload[0].psn + 1'b1)) &&
+    (!unload[1].valid || !unload[1].shifted[1] || behind(rd_psn, unload[1].psn + 1'b1)));
+`endif
+
+endmodule

@@ -144,7 +144,6 @@ module sw_seq_ingest #(
   logic   [     PLEN_W-1:0] plen;
   logic   [SW_PATLEN_W-1:0] patlen;
   logic   [ SW_COUNT_W-1:0] frame_count;
-  logic   [     BITS_W-1:0] frame_bits;
   logic   [RUN_BEATS_W-1:0] frame_beats;
   logic   [RUN_BEATS_W-1:0] beat_index;
   logic   [    PHASE_W-1:0] phase;
@@ -165,11 +164,45 @@ module sw_seq_ingest #(
   logic                     frame_miss_unknown;
   track_t                   track;
   logic   [ CAPTURES_W-1:0] captures;
+  logic                     capture_pushed;
 
-  // The payload length in beats is ceil(COUNT x P / W). The product is
-  // registered one cycle after the sync beat, which is ready for the first
-  // payload beat because sync and header take at least two beats.
-  assign frame_beats = RUN_BEATS_W'((BITS_W'(frame_bits) + BITS_W'(W - 1)) >> W_LOG);
+  // --------------------------------------------------------------------------
+  // Payload length
+  // --------------------------------------------------------------------------
+
+  // The payload length in beats, ceil(COUNT x P / W), is formed from the
+  // descriptor at the input over the four cycles of the delay line. The
+  // multiply is split at bit 7 of P to fit the clock. Descriptors are at
+  // least three cycles apart, and the pipeline runs freely, so its output in
+  // the cycle of the delayed sync beat belongs to that frame.
+  localparam int unsigned SPLIT = 7;
+
+  logic [ SW_COUNT_W-1:0] len_count;
+  logic [     PLEN_W-1:0] len_plen;
+  logic [     BITS_W-1:0] len_low;
+  logic [     BITS_W-1:0] len_high;
+  logic [     BITS_W-1:0] len_bits;
+  logic [RUN_BEATS_W-1:0] len_beats;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      len_count <= '0;
+      len_plen  <= '0;
+      len_low   <= '0;
+      len_high  <= '0;
+      len_bits  <= '0;
+      len_beats <= '0;
+    end else begin
+      if (in.desc_valid) begin
+        len_count <= in.desc.count;
+        len_plen  <= bank[in.desc.bank].plen;
+      end
+      len_low   <= BITS_W'(len_count) * BITS_W'(len_plen[SPLIT-1:0]);
+      len_high  <= BITS_W'(len_count) * BITS_W'(len_plen[PLEN_W-1:SPLIT]);
+      len_bits  <= len_low + (len_high << SPLIT);
+      len_beats <= RUN_BEATS_W'((len_bits + BITS_W'(W - 1)) >> W_LOG);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Beat tagging
@@ -268,7 +301,10 @@ module sw_seq_ingest #(
   logic    [   SW_SEQ_W-1:0] end_miss;
   logic                      end_miss_unknown;
 
-  // A capture item that is issued in this cycle no longer waits
+  // A capture item that is issued in this cycle no longer waits. The count
+  // takes a written capture item one cycle late to keep the end rules off
+  // its adder. No second end item can come in that cycle, because frames are
+  // at least three beats apart.
   assign capture_busy = (captures > CAPTURES_W'(1)) || ((captures == CAPTURES_W'(1)) && !capture_pop);
 
   always_comb begin
@@ -414,7 +450,7 @@ module sw_seq_ingest #(
       plen               <= '0;
       patlen             <= '0;
       frame_count        <= '0;
-      frame_bits         <= '0;
+      frame_beats        <= '0;
       beat_index         <= '0;
       phase              <= '0;
       psn                <= '0;
@@ -434,16 +470,17 @@ module sw_seq_ingest #(
       frame_miss_unknown <= 1'b0;
       track              <= '0;
       captures           <= '0;
+      capture_pushed     <= 1'b0;
       run_wr             <= '0;
       run_open           <= 1'b0;
       run_arrived        <= '0;
     end else begin
-      frame_bits <= BITS_W'(frame_count) * BITS_W'(plen);
       if (d_sof) begin
         in_frame           <= 1'b1;
         plen               <= bank[d.desc.bank].plen;
         patlen             <= desc_patlen;
         frame_count        <= d.desc.count;
+        frame_beats        <= len_beats;
         beat_index         <= '0;
         phase              <= '0;
         start_psn          <= psn;
@@ -491,8 +528,8 @@ module sw_seq_ingest #(
       end
       if (d_adopt) track <= end_track;
 
-      captures <= captures + CAPTURES_W'(ctrl_push && ctrl_item.capture) -
-          CAPTURES_W'(capture_pop);
+      capture_pushed <= ctrl_push && ctrl_item.capture;
+      captures       <= captures + CAPTURES_W'(capture_pushed) - CAPTURES_W'(capture_pop);
     end
   end
 
@@ -567,6 +604,11 @@ module sw_seq_ingest #(
   assert property (@(posedge clk) disable iff (!rst_n) !(d_sof && (d_eof || d_adopt)));
   a_psn_plus_one :
   assert property (@(posedge clk) disable iff (!rst_n) psn_plus_one == psn + 1'b1);
+  a_capture_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(captures == '0 && !capture_pushed && capture_pop) && captures <= CAPTURES_W'(2));
+  a_end_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_pushed |-> !(d_eof || d_adopt));
   a_run_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
     unload_push && unload_item.run |-> unload_item.count != '0);
@@ -575,6 +617,10 @@ module sw_seq_ingest #(
   a_one_item_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
     $onehot0({d_sof && start_invalidate && admit, beat_overrun, d_eof || d_adopt}));
+  a_length_pipeline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    d_sof |-> len_beats == RUN_BEATS_W'((BITS_W'(d.desc.count) * BITS_W'(bank[d.desc.bank].plen) +
+      BITS_W'(W - 1)) >> W_LOG));
   a_frame_length :
   assert property (@(posedge clk) disable iff (!rst_n)
     d_payload && in_frame |-> beat_index < frame_beats);

@@ -19,6 +19,7 @@ module sw_seq_issue #(
     input  ctrl_item_t                                ctrl_head,
     input  logic                                      ctrl_valid,
     output logic                                      ctrl_pop,
+    input  logic                                      ctrl_hold,
     input  logic                                      skip_full,
     output logic                                      skip_issue,
     input  unload_t            [                 1:0] unload,
@@ -66,17 +67,22 @@ module sw_seq_issue #(
   // Packets held in the node windows
   // --------------------------------------------------------------------------
 
-  // Shifted packets whose done beat has not been unloaded, oldest first.
-  // Unloads leave in PSN order, so only the oldest is compared.
-  logic [  HELD-1:0][SW_PSN_W-1:0] held;
-  logic [    HELD_W-1:0]           held_head;
-  logic [      HELD_W:0]           held_count;
-  logic [  SW_PSN_W-1:0]           held_gap;
-  logic                            window_room;
-  logic                            held_push;
+  // Shifted packets whose done beat has not been unloaded, oldest in entry
+  // 0. Unloads leave in PSN order, so only the oldest is compared, and the
+  // list shifts down so that the compare starts from a flop. A done beat
+  // leaves the list one cycle after its command, which only delays a shift
+  // and keeps the unload release off the list's input.
+  logic [HELD-1:0][SW_PSN_W-1:0] held;
+  logic [         1:0]           done_pop_q;
+  logic [  HELD_W:0]             held_count;
+  logic [  HELD_W:0]             held_keep;
+  logic [SW_PSN_W-1:0]           held_gap;
+  logic                          window_room;
+  logic                          held_push;
 
-  assign held_gap    = rd_psn - held[held_head];
+  assign held_gap    = rd_psn - held[0];
   assign window_room = (held_count == '0) || (held_gap < SW_PSN_W'(HELD));
+  assign held_keep   = held_count - (HELD_W + 1)'(done_pop_q);
 
   // --------------------------------------------------------------------------
   // Command choice
@@ -107,7 +113,7 @@ module sw_seq_issue #(
     if (!stall) begin
       if (ctrl_due) begin
         send_ctrl = !skip_wait;
-      end else if (beat_valid[0]) begin
+      end else if (beat_valid[0] && !ctrl_hold) begin
         if (pair_fits && (!pair_ends || window_room)) send_pair = 1'b1;
         else if (!beat_head[0].ends || window_room) send_single = 1'b1;
       end
@@ -167,8 +173,8 @@ module sw_seq_issue #(
       window_count <= '0;
       capture_bank <= 1'b0;
       held         <= '0;
-      held_head    <= '0;
       held_count   <= '0;
+      done_pop_q   <= '0;
     end else begin
       cmd          <= cmd_next;
       unload_count <= 2'(unload[0].valid) + 2'(unload[1].valid);
@@ -178,9 +184,16 @@ module sw_seq_issue #(
       end else if (held_push) begin
         rd_psn <= rd_psn + 1'b1;
       end
-      if (held_push) held[held_head+HELD_W'(held_count)] <= rd_psn;
-      held_head  <= held_head + HELD_W'(done_pop);
-      held_count <= held_count + (HELD_W + 1)'(held_push) - (HELD_W + 1)'(done_pop);
+      // The slot after the kept entries takes rd_psn in every cycle, and
+      // only the count tells whether it was shifted, which keeps the issue
+      // decision off the entries' enables
+      for (int i = 0; i < HELD; i++) begin
+        if (held_keep == (HELD_W + 1)'(i)) held[i] <= rd_psn;
+        else if (i + 2 < HELD && done_pop_q == 2'd2) held[i] <= held[(i+2)%HELD];
+        else if (i + 1 < HELD && done_pop_q == 2'd1) held[i] <= held[(i+1)%HELD];
+      end
+      held_count <= held_keep + (HELD_W + 1)'(held_push);
+      done_pop_q <= done_pop;
       if (send_ctrl && ctrl_head.capture) begin
         window       <= 1'b1;
         window_count <= '0;
@@ -303,7 +316,7 @@ module sw_seq_issue #(
   assert property (@(posedge clk) disable iff (!rst_n) held_push |-> window_room);
   a_done_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    held_count >= (HELD_W + 1)'(done_pop));
+    held_count >= (HELD_W + 1)'(done_pop_q));
   a_unload_order :
   assert property (@(posedge clk) disable iff (!rst_n) unload[1].valid |-> unload[0].valid);
   a_record_not_blocked :

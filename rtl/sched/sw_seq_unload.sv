@@ -117,9 +117,13 @@ module sw_seq_unload #(
   logic [   SW_PSN_W-1:0] run_psn;
   logic [RUN_BEATS_W-1:0] run_left;
   logic [RUN_BEATS_W-1:0] run_taken;
+  logic [RUN_BEATS_W-1:0] run_taken_next;
   logic [      RUN_W-1:0] run_loaded;
   logic                   run_current;
-  logic [RUN_BEATS_W-1:0] run_ready;
+  logic                   run_one_ready;
+  logic                   run_two_ready;
+  logic                   run_left_one;
+  logic                   run_left_two;
   logic [            1:0] run_n;
   logic                   run_load;
   logic                   run_finish;
@@ -127,48 +131,68 @@ module sw_seq_unload #(
   logic [PHASE_W-1:0]     step_phase [2];
   logic [SW_PSN_W-1:0]    step_psn   [2];
 
-  // Only the run of the frame still arriving can outrun the ingest
-  assign run_current = run_open && (run_loaded == run_wr);
-  assign run_ready   = run_current ? (run_arrived - run_taken) : run_left;
+  // Only the run of the frame still arriving can outrun the ingest. The
+  // arrival tests are equalities, because run_taken never passes
+  // run_arrived, which keeps the wide subtractions off the path to run_n.
+  assign run_current   = run_open && (run_loaded == run_wr);
+  assign run_one_ready = !run_current || (run_arrived != run_taken);
+  assign run_two_ready = !run_current ||
+                         ((run_arrived != run_taken) && (run_arrived != run_taken_next));
+  assign run_left_one  = (run_left == RUN_BEATS_W'(1));
+  assign run_left_two  = (run_left == RUN_BEATS_W'(2));
 
-  // Beats of a run step the phase by W and the PSN at every packet end
+  // Beats of a run step the phase by W and the PSN at every packet end. The
+  // PSN steps are selected from increments formed in parallel.
+  logic [REACH_W-1:0]  reach_first;
+  logic [REACH_W-1:0]  reach_second;
+  logic                wrap_first;
+  logic                wrap_second;
+  logic [PHASE_W-1:0]  phase_second;
+  logic [SW_PSN_W-1:0] psn_plus_one;
+  logic [SW_PSN_W-1:0] psn_plus_two;
+
+  assign reach_first  = REACH_W'(run_phase) + REACH_W'(W);
+  assign wrap_first   = reach_first >= REACH_W'(run_plen);
+  assign phase_second = wrap_first ? PHASE_W'(reach_first - REACH_W'(run_plen)) :
+                                     PHASE_W'(reach_first);
+  assign reach_second = REACH_W'(phase_second) + REACH_W'(W);
+  assign wrap_second  = reach_second >= REACH_W'(run_plen);
+  assign psn_plus_one = run_psn + 1'b1;
+  assign psn_plus_two = run_psn + SW_PSN_W'(2);
+
   always_comb begin
-    logic [PHASE_W-1:0]  phase_now;
-    logic [SW_PSN_W-1:0] psn_now;
-    logic [REACH_W-1:0]  reach;
-    phase_now = run_phase;
-    psn_now   = run_psn;
+    step_phase[0] = phase_second;
+    step_psn[0]   = wrap_first ? psn_plus_one : run_psn;
+    step_phase[1] = wrap_second ? PHASE_W'(reach_second - REACH_W'(run_plen)) :
+                                  PHASE_W'(reach_second);
+    case ({wrap_first, wrap_second})
+      2'b11:   step_psn[1] = psn_plus_two;
+      2'b00:   step_psn[1] = run_psn;
+      default: step_psn[1] = psn_plus_one;
+    endcase
+
     for (int i = 0; i < 2; i++) begin
-      logic last;
-      reach                 = REACH_W'(phase_now) + REACH_W'(W);
-      last                  = (run_left == RUN_BEATS_W'(i + 1));
-      run_beat[i]           = '0;
-      run_beat[i].valid     = 1'b1;
-      run_beat[i].bank      = run_bank;
-      run_beat[i].phase     = phase_now;
-      run_beat[i].psn       = psn_now;
-      run_beat[i].has_next  = (reach > REACH_W'(run_plen)) && !last;
-      run_beat[i].done      = (reach >= REACH_W'(run_plen));
-      if (reach >= REACH_W'(run_plen)) begin
-        phase_now = PHASE_W'(reach - REACH_W'(run_plen));
-        psn_now   = psn_now + 1'b1;
-      end else begin
-        phase_now = PHASE_W'(reach);
-      end
-      step_phase[i] = phase_now;
-      step_psn[i]   = psn_now;
+      run_beat[i]       = '0;
+      run_beat[i].valid = 1'b1;
+      run_beat[i].bank  = run_bank;
     end
+    run_beat[0].phase    = run_phase;
+    run_beat[0].psn      = run_psn;
+    run_beat[0].has_next = (reach_first > REACH_W'(run_plen)) && !run_left_one;
+    run_beat[0].done     = wrap_first;
+    run_beat[1].phase    = phase_second;
+    run_beat[1].psn      = step_psn[0];
+    run_beat[1].has_next = (reach_second > REACH_W'(run_plen)) && !run_left_two;
+    run_beat[1].done     = wrap_second;
   end
 
   always_comb begin
     run_n = '0;
-    if (run_active && run_ready != '0 && credit != '0) run_n = 2'd1;
-    if (run_active && run_ready > RUN_BEATS_W'(1) && run_left > RUN_BEATS_W'(1) &&
-        credit > CREDIT_W'(1))
-      run_n = 2'd2;
+    if (run_active && run_one_ready && credit != '0) run_n = 2'd1;
+    if (run_active && run_two_ready && !run_left_one && credit > CREDIT_W'(1)) run_n = 2'd2;
   end
 
-  assign run_finish = run_active && (run_n != '0) && (RUN_BEATS_W'(run_n) == run_left);
+  assign run_finish = (run_n == 2'd1 && run_left_one) || (run_n == 2'd2 && run_left_two);
   assign skip_pop   = run_finish && run_listed;
 
   // A fully overrun frame has no skip ahead of its run, so its run starts
@@ -186,6 +210,7 @@ module sw_seq_unload #(
       run_psn    <= '0;
       run_left   <= '0;
       run_taken  <= '0;
+      run_taken_next <= RUN_BEATS_W'(1);
       run_loaded <= '0;
     end else begin
       if (run_load) begin
@@ -197,12 +222,14 @@ module sw_seq_unload #(
         run_psn    <= head[0].psn;
         run_left   <= head[0].count;
         run_taken  <= '0;
+        run_taken_next <= RUN_BEATS_W'(1);
         run_loaded <= run_loaded + 1'b1;
       end else if (run_n != '0) begin
-        run_phase  <= step_phase[run_n-1];
-        run_psn    <= step_psn[run_n-1];
-        run_left   <= run_left - RUN_BEATS_W'(run_n);
-        run_taken  <= run_taken + RUN_BEATS_W'(run_n);
+        run_phase  <= step_phase[run_n[1]];
+        run_psn    <= step_psn[run_n[1]];
+        run_left   <= run_n[1] ? run_left - RUN_BEATS_W'(2) : run_left - RUN_BEATS_W'(1);
+        run_taken  <= run_n[1] ? run_taken_next + 1'b1 : run_taken_next;
+        run_taken_next <= run_n[1] ? run_taken_next + RUN_BEATS_W'(2) : run_taken_next + 1'b1;
         if (run_finish) run_active <= 1'b0;
       end
     end
@@ -274,6 +301,8 @@ module sw_seq_unload #(
   a_run_beats_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
     run_active |-> unload[0].shifted == '0 && unload[1].shifted == '0);
+  a_run_taken_next :
+  assert property (@(posedge clk) disable iff (!rst_n) run_taken_next == run_taken + 1'b1);
   a_run_item_fields :
   assert property (@(posedge clk) disable iff (!rst_n) run_load |-> head[0].count != '0);
   a_unload_after_shift :

@@ -132,7 +132,7 @@ module sw_shift_seq #(
       .in          (in),
       .bank        (bank),
       .beat_count  (beat_count),
-      .ctrl_count  (ctrl_count),
+      .ctrl_count  (ctrl_taken),
       .unload_count(unload_count),
       .capture_pop (capture_pop),
       .beat_push   (beat_push),
@@ -151,15 +151,32 @@ module sw_shift_seq #(
       .events      (ingest_events)
   );
 
+  // Control items pass a register on their way into the queue, because the
+  // end rules are too deep to reach the queue's storage in the same cycle.
+  // Beats wait while an item is on its way, so none overtakes it.
+  logic                    ctrl_push_q;
+  ctrl_item_t              ctrl_entry_q;
+  logic                    ctrl_hold;
+  logic [CTRL_COUNT_W-1:0] ctrl_taken;
+
   always_comb begin
     ctrl_entry     = ctrl_item;
     ctrl_entry.pos = beat_wr;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) beat_wr <= '0;
-    else beat_wr <= beat_wr + POS_W'(beat_push);
+    if (!rst_n) begin
+      beat_wr      <= '0;
+      ctrl_push_q  <= 1'b0;
+      ctrl_entry_q <= '0;
+    end else begin
+      beat_wr     <= beat_wr + POS_W'(beat_push);
+      ctrl_push_q <= ctrl_push;
+      if (ctrl_push) ctrl_entry_q <= ctrl_entry;
+    end
   end
+
+  assign ctrl_taken = ctrl_count + CTRL_COUNT_W'(ctrl_push_q);
 
   // --------------------------------------------------------------------------
   // Queues
@@ -197,13 +214,15 @@ module sw_shift_seq #(
   ) u_ctrl_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (ctrl_push),
-      .push_data (ctrl_entry),
+      .push      (ctrl_push_q),
+      .push_data (ctrl_entry_q),
       .count     (ctrl_count),
       .head      (ctrl_head),
       .head_valid(ctrl_valid),
       .pop       ({1'b0, ctrl_pop})
   );
+
+  assign ctrl_hold = !ctrl_valid[0] && (ctrl_push_q || ctrl_count != '0);
 
   sw_seq_queue #(
       .T    (unload_item_t),
@@ -279,6 +298,7 @@ module sw_shift_seq #(
       .ctrl_head     (ctrl_head[0]),
       .ctrl_valid    (ctrl_valid[0]),
       .ctrl_pop      (ctrl_pop),
+      .ctrl_hold     (ctrl_hold),
       .skip_full     (skip_full),
       .skip_issue    (skip_issue),
       .unload        (unload),
@@ -344,7 +364,11 @@ module sw_shift_seq #(
     beat_push |-> beat_count < BEAT_COUNT_W'(BEAT_DEPTH));
   a_ctrl_queue_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_push |-> ctrl_count < CTRL_COUNT_W'(CTRL_DEPTH));
+    ctrl_push_q |-> ctrl_count < CTRL_COUNT_W'(CTRL_DEPTH));
+  a_beats_behind_items :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_pop != '0 && ctrl_valid[0] |-> POS_W'(ctrl_head[0].pos - (beat_wr - POS_W'(beat_count)))
+      >= POS_W'(beat_pop));
   a_unload_queue_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
     unload_push |-> unload_count < UNLOAD_COUNT_W'(UNLOAD_DEPTH));

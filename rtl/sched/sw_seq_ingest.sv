@@ -16,28 +16,28 @@ module sw_seq_ingest #(
     localparam int unsigned RUN_W = $clog2(CFG.unload_depth) + 1,
     localparam int unsigned RUN_BEATS_W = sw_pkg::SW_COUNT_W + $clog2(CFG.packet_max) + 1
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  fstream_t                              in,
-    input  bank_t              [             1:0] bank,
-    input  logic               [BEAT_COUNT_W-1:0] beat_count,
-    input  logic               [CTRL_COUNT_W-1:0] ctrl_count,
-    input  logic             [UNLOAD_COUNT_W-1:0] unload_count,
-    input  logic                                  capture_pop,
-    output logic                                  beat_push,
-    output beat_item_t                            beat_item,
-    output logic                                  ctrl_push,
-    output ctrl_item_t                            ctrl_item,
-    output logic                                  unload_push,
-    output unload_item_t                          unload_item,
-    output logic               [       RUN_W-1:0] run_wr,
-    output logic                                  run_open,
-    output logic               [ RUN_BEATS_W-1:0] run_arrived,
-    output ebeat_t                                ebeat,
-    output logic               [             1:0] handoff,
-    output logic                                  pattern_open,
-    output logic                                  open_bank,
-    output sw_pkg::sw_events_t                    events
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  fstream_t                                in,
+    input  bank_t              [               1:0] bank,
+    input  logic               [  BEAT_COUNT_W-1:0] beat_count,
+    input  logic               [  CTRL_COUNT_W-1:0] ctrl_count,
+    input  logic               [UNLOAD_COUNT_W-1:0] unload_count,
+    input  logic                                    capture_pop,
+    output logic                                    beat_push,
+    output beat_item_t                              beat_item,
+    output logic                                    ctrl_push,
+    output ctrl_item_t                              ctrl_item,
+    output logic                                    unload_push,
+    output unload_item_t                            unload_item,
+    output logic               [         RUN_W-1:0] run_wr,
+    output logic                                    run_open,
+    output logic               [   RUN_BEATS_W-1:0] run_arrived,
+    output ebeat_t                                  ebeat,
+    output logic               [               1:0] handoff,
+    output logic                                    pattern_open,
+    output logic                                    open_bank,
+    output sw_pkg::sw_events_t                      events
 );
 
   import sw_pkg::*;
@@ -50,8 +50,9 @@ module sw_seq_ingest #(
   localparam int unsigned DEPTH = CFG.beat_fifo_depth;
   localparam int unsigned BITS_W = SW_COUNT_W + PLEN_W;
   localparam int unsigned W_LOG = $clog2(W);
-  localparam int unsigned RESERVE =
-      sw_admit_reserve(CFG.bus_width, CFG.tree_levels, CFG.beat_fifo_depth);
+  localparam int unsigned RESERVE = sw_admit_reserve(
+      CFG.bus_width, CFG.tree_levels, CFG.beat_fifo_depth
+  );
   localparam int unsigned CAPTURES_W = $clog2(CFG.ctrl_depth + 1);
 
   // The verdict trails its frame's eof beat by up to four cycles. Delaying
@@ -208,22 +209,22 @@ module sw_seq_ingest #(
   // Beat tagging
   // --------------------------------------------------------------------------
 
-  logic   [    REACH_W-1:0] reach;
-  logic                     beat_ends;
-  logic                     beat_beyond;
-  logic                     beat_has_next;
-  logic   [    PHASE_W-1:0] next_phase;
-  logic                     beat_last;
-  logic                     queue_short;
-  logic                     beat_overrun;
-  logic                     refused_first;
+  logic [REACH_W-1:0] reach;
+  logic               beat_ends;
+  logic               beat_beyond;
+  logic               beat_has_next;
+  logic [PHASE_W-1:0] next_phase;
+  logic               beat_last;
+  logic               queue_short;
+  logic               beat_overrun;
+  logic               refused_first;
 
-  assign reach         = REACH_W'(phase) + REACH_W'(W);
-  assign beat_ends     = reach >= REACH_W'(plen);
-  assign beat_beyond   = reach > REACH_W'(plen);
+  assign reach = REACH_W'(phase) + REACH_W'(W);
+  assign beat_ends = reach >= REACH_W'(plen);
+  assign beat_beyond = reach > REACH_W'(plen);
   assign beat_has_next = beat_ends && beat_beyond && (psn_plus_one != end_psn);
-  assign next_phase    = beat_ends ? PHASE_W'(reach - REACH_W'(plen)) : PHASE_W'(reach);
-  assign beat_last     = (beat_index + 1'b1 == frame_beats);
+  assign next_phase = beat_ends ? PHASE_W'(reach - REACH_W'(plen)) : PHASE_W'(reach);
+  assign beat_last = (beat_index + 1'b1 == frame_beats);
 
   // A beat overruns when the stimulus FIFO is full or the unload queue is
   // down to the admission reserve. Stopping at the reserve, and not at the
@@ -231,7 +232,7 @@ module sw_seq_ingest #(
   // overrun frames that can follow.
   assign queue_short   = (beat_count == BEAT_COUNT_W'(DEPTH)) ||
                          (unload_count > UNLOAD_COUNT_W'(CFG.unload_depth - RESERVE));
-  assign beat_overrun  = d_payload && in_frame && !overrun && !refused && queue_short;
+  assign beat_overrun = d_payload && in_frame && !overrun && !refused && queue_short;
   assign refused_first = d_payload && in_frame && refused && (beat_index == '0);
 
   // --------------------------------------------------------------------------
@@ -308,29 +309,29 @@ module sw_seq_ingest #(
   assign capture_busy = (captures > CAPTURES_W'(1)) || ((captures == CAPTURES_W'(1)) && !capture_pop);
 
   always_comb begin
-    end_base          = d_adopt ? start_track : track;
-    end_inpat         = d_adopt ? start_inpat : frame_inpat;
-    end_crc_ok        = d_adopt ? 1'b1 : vrd_ok;
-    end_last          = d_adopt ? d.desc.last : frame_last;
-    end_ovr_base      = !d_adopt && (overrun || refused);
-    end_patlen        = d_adopt ? desc_patlen : patlen;
-    end_miss          = d_adopt ? d.desc.miss : frame_miss;
-    end_miss_unknown  = d_adopt ? d.desc.miss_unknown : frame_miss_unknown;
-    end_false_sync    = !d_adopt && frame_prov && !vrd_ok;
+    end_base = d_adopt ? start_track : track;
+    end_inpat = d_adopt ? start_inpat : frame_inpat;
+    end_crc_ok = d_adopt ? 1'b1 : vrd_ok;
+    end_last = d_adopt ? d.desc.last : frame_last;
+    end_ovr_base = !d_adopt && (overrun || refused);
+    end_patlen = d_adopt ? desc_patlen : patlen;
+    end_miss = d_adopt ? d.desc.miss : frame_miss;
+    end_miss_unknown = d_adopt ? d.desc.miss_unknown : frame_miss_unknown;
+    end_false_sync = !d_adopt && frame_prov && !vrd_ok;
 
     // A LAST frame that would queue a second capture is an overrun
     end_would_capture = !d_adopt && !end_false_sync && end_last && end_inpat &&
         end_base.clean && end_crc_ok && !end_ovr_base &&
         (end_base.total == TOTAL_W'(end_patlen));
-    end_overrun       = end_ovr_base || (end_would_capture && capture_busy);
+    end_overrun = end_ovr_base || (end_would_capture && capture_busy);
 
-    end_track         = end_base;
-    end_record        = 1'b1;
-    end_commit        = 1'b0;
-    end_invalidate    = 1'b0;
-    end_capture       = 1'b0;
-    end_suppress      = 1'b0;
-    end_cap           = SW_CAP_NONE;
+    end_track = end_base;
+    end_record = 1'b1;
+    end_commit = 1'b0;
+    end_invalidate = 1'b0;
+    end_capture = 1'b0;
+    end_suppress = 1'b0;
+    end_cap = SW_CAP_NONE;
 
     if (end_false_sync) begin
       // False sync: no record, and the pattern can no longer capture
@@ -546,22 +547,22 @@ module sw_seq_ingest #(
       handoff <= '0;
       events  <= '0;
     end else begin
-      ebeat              <= '0;
-      ebeat.beat         <= d.beat;
-      ebeat.kind         <= d.kind;
-      ebeat.sof          <= d.sof;
-      ebeat.eof          <= d.eof;
-      ebeat.data         <= d.data;
-      ebeat.prov         <= d_sof ? d.desc.prov : frame_prov;
-      ebeat.seq          <= d_sof ? d.desc.seq : frame_seq;
-      ebeat.empty        <= d_sof && (d.desc.count == '0);
-      ebeat.last_payload <= d_payload && in_frame && beat_last;
-      handoff            <= '0;
+      ebeat                <= '0;
+      ebeat.beat           <= d.beat;
+      ebeat.kind           <= d.kind;
+      ebeat.sof            <= d.sof;
+      ebeat.eof            <= d.eof;
+      ebeat.data           <= d.data;
+      ebeat.prov           <= d_sof ? d.desc.prov : frame_prov;
+      ebeat.seq            <= d_sof ? d.desc.seq : frame_seq;
+      ebeat.empty          <= d_sof && (d.desc.count == '0);
+      ebeat.last_payload   <= d_payload && in_frame && beat_last;
+      handoff              <= '0;
       handoff[d.desc.bank] <= d_sof || d_adopt;
 
-      events             <= '0;
-      events.abandoned   <= (d_sof || d_adopt) && start_abandon;
-      events.suppressed  <= (d_eof || d_adopt) && end_suppress;
+      events               <= '0;
+      events.abandoned     <= (d_sof || d_adopt) && start_abandon;
+      events.suppressed    <= (d_eof || d_adopt) && end_suppress;
       if ((d_eof || d_adopt) && end_record) begin
         events.frame_ok <= end_crc_ok;
         events.crc_err  <= !end_crc_ok;
@@ -615,8 +616,9 @@ module sw_seq_ingest #(
   a_skip_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) beat_overrun |-> psn != end_psn);
   a_one_item_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({d_sof && start_invalidate && admit, beat_overrun, d_eof || d_adopt}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {d_sof && start_invalidate && admit, beat_overrun, d_eof || d_adopt}
+  ));
   a_length_pipeline :
   assert property (@(posedge clk) disable iff (!rst_n)
     d_sof |-> len_beats == RUN_BEATS_W'((BITS_W'(d.desc.count) * BITS_W'(bank[d.desc.bank].plen) +
@@ -628,8 +630,7 @@ module sw_seq_ingest #(
   assert property (@(posedge clk) disable iff (!rst_n)
     d_payload && in_frame && beat_last |-> reach >= REACH_W'(plen) && psn_plus_one == end_psn);
   a_run_arrival :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    run_open |-> run_arrived != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) run_open |-> run_arrived != '0);
   a_frame_padding :
   assert property (@(posedge clk) disable iff (!rst_n)
     d_payload && beat_ends && !beat_has_next && beat_beyond |-> psn + 1'b1 == end_psn);

@@ -72,13 +72,13 @@ module sw_seq_issue #(
   // list shifts down so that the compare starts from a flop. A done beat
   // leaves the list one cycle after its command, which only delays a shift
   // and keeps the unload release off the list's input.
-  logic [HELD-1:0][SW_PSN_W-1:0] held;
-  logic [         1:0]           done_pop_q;
-  logic [  HELD_W:0]             held_count;
-  logic [  HELD_W:0]             held_keep;
-  logic [SW_PSN_W-1:0]           held_gap;
-  logic                          window_room;
-  logic                          held_push;
+  logic [    HELD-1:0][SW_PSN_W-1:0] held;
+  logic [         1:0]               done_pop_q;
+  logic [    HELD_W:0]               held_count;
+  logic [    HELD_W:0]               held_keep;
+  logic [SW_PSN_W-1:0]               held_gap;
+  logic                              window_room;
+  logic                              held_push;
 
   assign held_gap    = rd_psn - held[0];
   assign window_room = (held_count == '0) || (held_gap < SW_PSN_W'(HELD));
@@ -98,9 +98,9 @@ module sw_seq_issue #(
   logic             send_pair;
   logic             send_single;
 
-  assign ctrl_due     = ctrl_valid && (ctrl_head.pos == beat_rd);
+  assign ctrl_due = ctrl_valid && (ctrl_head.pos == beat_rd);
   assign ctrl_between = ctrl_valid && (ctrl_head.pos == beat_rd + 1'b1);
-  assign skip_wait    = ctrl_head.skip && ctrl_head.listed && skip_full;
+  assign skip_wait = ctrl_head.skip && ctrl_head.listed && skip_full;
 
   assign pair_fits = beat_valid[1] && !ctrl_between && !beat_head[1].frame &&
                      !(beat_head[0].ends && beat_head[1].ends);
@@ -144,14 +144,14 @@ module sw_seq_issue #(
       cmd_next.invalidate = ctrl_head.invalidate;
       cmd_next.capture    = ctrl_head.capture;
     end else if (send_pair || send_single) begin
-      cmd_next.frame  = beat_head[0].frame;
-      cmd_next.first  = beat_head[0].first;
-      cmd_next.bank   = beat_head[0].bank;
+      cmd_next.frame = beat_head[0].frame;
+      cmd_next.first = beat_head[0].first;
+      cmd_next.bank = beat_head[0].bank;
       cmd_next.nbeats = send_pair ? 2'd2 : 2'd1;
       cmd_next.data   = send_pair ? {beat_head[1].data, beat_head[0].data} :
                                     {{W{1'b0}}, beat_head[0].data};
-      cmd_next.phase  = beat_head[0].phase;
-      cmd_next.psn    = rd_psn;
+      cmd_next.phase = beat_head[0].phase;
+      cmd_next.psn = rd_psn;
       if (send_pair) begin
         cmd_next.ends     = pair_ends;
         cmd_next.has_next = beat_head[0].ends || beat_head[1].has_next;
@@ -315,8 +315,7 @@ module sw_seq_issue #(
   a_window_room :
   assert property (@(posedge clk) disable iff (!rst_n) held_push |-> window_room);
   a_done_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    held_count >= (HELD_W + 1)'(done_pop_q));
+  assert property (@(posedge clk) disable iff (!rst_n) held_count >= (HELD_W + 1)'(done_pop_q));
   a_unload_order :
   assert property (@(posedge clk) disable iff (!rst_n) unload[1].valid |-> unload[0].valid);
   a_record_not_blocked :

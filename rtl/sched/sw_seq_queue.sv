@@ -8,14 +8,14 @@ module sw_seq_queue #(
     parameter int unsigned BANKS = 2,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     push,
-    input  T                         push_data,
-    output logic       [COUNT_W-1:0] count,
-    output T           [        1:0] head,
-    output logic       [        1:0] head_valid,
-    input  logic       [        1:0] pop
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               push,
+    input  T                   push_data,
+    output logic [COUNT_W-1:0] count,
+    output T     [        1:0] head,
+    output logic [        1:0] head_valid,
+    input  logic [        1:0] pop
 );
 
   localparam int unsigned POS_W = $clog2(DEPTH) + 1;
@@ -36,20 +36,20 @@ module sw_seq_queue #(
   // Positions and counts
   // --------------------------------------------------------------------------
 
-  logic [  POS_W-1:0] wr_pos;
-  logic [  POS_W-1:0] fetch_pos;
-  logic [  POS_W-1:0] ram_ready;
-  logic               ram_fresh;
-  logic [        1:0] fetch_n;
-  logic [        1:0] fetch_now;
-  logic               fetch_bank;
-  logic [ FILL_W-1:0] fill;
-  logic [  CAP_W-1:0] buf_head;
-  logic [  CAP_W-1:0] buf_tail;
-  logic               bypass;
-  logic               ram_write;
-  logic [ FILL_W-1:0] room;
-  logic [        1:0] arrive;
+  logic [ POS_W-1:0] wr_pos;
+  logic [ POS_W-1:0] fetch_pos;
+  logic [ POS_W-1:0] ram_ready;
+  logic              ram_fresh;
+  logic [       1:0] fetch_n;
+  logic [       1:0] fetch_now;
+  logic              fetch_bank;
+  logic [FILL_W-1:0] fill;
+  logic [ CAP_W-1:0] buf_head;
+  logic [ CAP_W-1:0] buf_tail;
+  logic              bypass;
+  logic              ram_write;
+  logic [FILL_W-1:0] room;
+  logic [       1:0] arrive;
 
   // A write reaches the macros one cycle late when it meets a read of its
   // bank, so an entry is fetched no earlier than the second cycle after its
@@ -57,8 +57,8 @@ module sw_seq_queue #(
   assign bypass    = push && (ram_ready == '0) && !ram_fresh && (fetch_n == '0) &&
                      (fill < FILL_W'(CAP));
   assign ram_write = push && !bypass;
-  assign room      = FILL_W'(CAP) - fill - FILL_W'(fetch_n);
-  assign arrive    = fetch_n;
+  assign room = FILL_W'(CAP) - fill - FILL_W'(fetch_n);
+  assign arrive = fetch_n;
 
   always_comb begin
     fetch_now = '0;
@@ -133,8 +133,8 @@ module sw_seq_queue #(
   T           arrive_first;
   T           arrive_second;
 
-  assign arrive_first  = rd_data[(BANKS == 2) ? fetch_bank : 1'b0];
-  assign arrive_second = rd_data[(BANKS == 2) ? !fetch_bank : 1'b0];
+  assign arrive_first  = rd_data[(BANKS==2)?fetch_bank : 1'b0];
+  assign arrive_second = rd_data[(BANKS==2)?!fetch_bank : 1'b0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -10,23 +10,23 @@ module sw_seq_unload #(
     localparam int unsigned RUN_W = $clog2(CFG.unload_depth) + 1,
     localparam int unsigned RUN_BEATS_W = sw_pkg::SW_COUNT_W + $clog2(CFG.packet_max) + 1
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  bank_t              [                 1:0] bank,
-    input  unload_item_t       [                 1:0] head,
-    input  logic               [                 1:0] head_valid,
-    output logic               [                 1:0] pop,
-    input  logic               [sw_pkg::SW_PSN_W-1:0] rd_psn,
-    input  logic                                      skip_issue,
-    input  logic               [sw_pkg::SW_PSN_W-1:0] skip_psn,
-    input  logic             [sw_pkg::SW_COUNT_W-1:0] skip_count,
-    output logic                                      skip_full,
-    input  logic               [           RUN_W-1:0] run_wr,
-    input  logic                                      run_open,
-    input  logic               [     RUN_BEATS_W-1:0] run_arrived,
-    input  logic                                      credit_return,
-    output unload_t            [                 1:0] unload,
-    output logic               [                 1:0] done_pop
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  bank_t        [                   1:0] bank,
+    input  unload_item_t [                   1:0] head,
+    input  logic         [                   1:0] head_valid,
+    output logic         [                   1:0] pop,
+    input  logic         [  sw_pkg::SW_PSN_W-1:0] rd_psn,
+    input  logic                                  skip_issue,
+    input  logic         [  sw_pkg::SW_PSN_W-1:0] skip_psn,
+    input  logic         [sw_pkg::SW_COUNT_W-1:0] skip_count,
+    output logic                                  skip_full,
+    input  logic         [             RUN_W-1:0] run_wr,
+    input  logic                                  run_open,
+    input  logic         [       RUN_BEATS_W-1:0] run_arrived,
+    input  logic                                  credit_return,
+    output unload_t      [                   1:0] unload,
+    output logic         [                   1:0] done_pop
 );
 
   import sw_pkg::*;
@@ -70,7 +70,7 @@ module sw_seq_unload #(
   // Skip list
   // --------------------------------------------------------------------------
 
-  range_t [SKIPS-1:0] skips;
+  range_t [ SKIPS-1:0] skips;
   logic   [SKIP_W-1:0] skip_head;
   logic   [  SKIP_W:0] skip_fill;
   logic                skip_pop;
@@ -87,7 +87,8 @@ module sw_seq_unload #(
       skip_head <= '0;
       skip_fill <= '0;
     end else begin
-      if (skip_issue) skips[skip_head+SKIP_W'(skip_fill)] <= '{start: skip_psn, count: skip_count};
+      if (skip_issue)
+        skips[skip_head+SKIP_W'(skip_fill)] <= '{start: skip_psn, count: skip_count};
       skip_head <= skip_head + SKIP_W'(skip_pop);
       skip_fill <= skip_fill + (SKIP_W + 1)'(skip_issue) - (SKIP_W + 1)'(skip_pop);
     end
@@ -95,11 +96,11 @@ module sw_seq_unload #(
 
   // A queued beat can touch only a range whose run has not finished, and
   // those are the two oldest
-  function automatic logic skipped(logic [SW_PSN_W-1:0] q, range_t old_range,
-                                   range_t young_range, logic [SKIP_W:0] fill);
+  function automatic logic skipped(logic [SW_PSN_W-1:0] q, range_t old_range, range_t young_range,
+                                   logic [SKIP_W:0] fill);
     logic in_old;
     logic in_young;
-    in_old   = (fill != '0) && (SW_PSN_W'(q - old_range.start) < SW_PSN_W'(old_range.count));
+    in_old = (fill != '0) && (SW_PSN_W'(q - old_range.start) < SW_PSN_W'(old_range.count));
     in_young = (fill > (SKIP_W + 1)'(1)) &&
                (SW_PSN_W'(q - young_range.start) < SW_PSN_W'(young_range.count));
     return in_old || in_young;
@@ -109,63 +110,65 @@ module sw_seq_unload #(
   // Run expansion
   // --------------------------------------------------------------------------
 
-  logic                   run_active;
-  logic                   run_bank;
-  logic                   run_listed;
-  logic [     PLEN_W-1:0] run_plen;
-  logic [    PHASE_W-1:0] run_phase;
-  logic [   SW_PSN_W-1:0] run_psn;
-  logic [RUN_BEATS_W-1:0] run_left;
-  logic [RUN_BEATS_W-1:0] run_taken;
-  logic [RUN_BEATS_W-1:0] run_taken_next;
-  logic [      RUN_W-1:0] run_loaded;
-  logic                   run_current;
-  logic                   run_one_ready;
-  logic                   run_two_ready;
-  logic                   run_left_one;
-  logic                   run_left_two;
-  logic [            1:0] run_n;
-  logic                   run_load;
-  logic                   run_finish;
-  unload_t [1:0]          run_beat;
-  logic [PHASE_W-1:0]     step_phase [2];
-  logic [SW_PSN_W-1:0]    step_psn   [2];
+  logic                      run_active;
+  logic                      run_bank;
+  logic                      run_listed;
+  logic    [     PLEN_W-1:0] run_plen;
+  logic    [    PHASE_W-1:0] run_phase;
+  logic    [   SW_PSN_W-1:0] run_psn;
+  logic    [RUN_BEATS_W-1:0] run_left;
+  logic    [RUN_BEATS_W-1:0] run_taken;
+  logic    [RUN_BEATS_W-1:0] run_taken_next;
+  logic    [      RUN_W-1:0] run_loaded;
+  logic                      run_current;
+  logic                      run_one_ready;
+  logic                      run_two_ready;
+  logic                      run_left_one;
+  logic                      run_left_two;
+  logic    [            1:0] run_n;
+  logic                      run_load;
+  logic                      run_finish;
+  unload_t [            1:0] run_beat;
+  logic    [    PHASE_W-1:0] step_phase     [2];
+  logic    [   SW_PSN_W-1:0] step_psn       [2];
 
   // Only the run of the frame still arriving can outrun the ingest. The
   // arrival tests are equalities, because run_taken never passes
   // run_arrived, which keeps the wide subtractions off the path to run_n.
-  assign run_current   = run_open && (run_loaded == run_wr);
+  assign run_current = run_open && (run_loaded == run_wr);
   assign run_one_ready = !run_current || (run_arrived != run_taken);
   assign run_two_ready = !run_current ||
                          ((run_arrived != run_taken) && (run_arrived != run_taken_next));
-  assign run_left_one  = (run_left == RUN_BEATS_W'(1));
-  assign run_left_two  = (run_left == RUN_BEATS_W'(2));
+  assign run_left_one = (run_left == RUN_BEATS_W'(1));
+  assign run_left_two = (run_left == RUN_BEATS_W'(2));
 
   // Beats of a run step the phase by W and the PSN at every packet end. The
   // PSN steps are selected from increments formed in parallel.
-  logic [REACH_W-1:0]  reach_first;
-  logic [REACH_W-1:0]  reach_second;
+  logic [ REACH_W-1:0] reach_first;
+  logic [ REACH_W-1:0] reach_second;
   logic                wrap_first;
   logic                wrap_second;
-  logic [PHASE_W-1:0]  phase_second;
+  logic [ PHASE_W-1:0] phase_second;
   logic [SW_PSN_W-1:0] psn_plus_one;
   logic [SW_PSN_W-1:0] psn_plus_two;
 
-  assign reach_first  = REACH_W'(run_phase) + REACH_W'(W);
-  assign wrap_first   = reach_first >= REACH_W'(run_plen);
+  assign reach_first = REACH_W'(run_phase) + REACH_W'(W);
+  assign wrap_first = reach_first >= REACH_W'(run_plen);
   assign phase_second = wrap_first ? PHASE_W'(reach_first - REACH_W'(run_plen)) :
                                      PHASE_W'(reach_first);
   assign reach_second = REACH_W'(phase_second) + REACH_W'(W);
-  assign wrap_second  = reach_second >= REACH_W'(run_plen);
+  assign wrap_second = reach_second >= REACH_W'(run_plen);
   assign psn_plus_one = run_psn + 1'b1;
   assign psn_plus_two = run_psn + SW_PSN_W'(2);
 
   always_comb begin
     step_phase[0] = phase_second;
-    step_psn[0]   = wrap_first ? psn_plus_one : run_psn;
+    step_psn[0] = wrap_first ? psn_plus_one : run_psn;
     step_phase[1] = wrap_second ? PHASE_W'(reach_second - REACH_W'(run_plen)) :
                                   PHASE_W'(reach_second);
-    case ({wrap_first, wrap_second})
+    case ({
+      wrap_first, wrap_second
+    })
       2'b11:   step_psn[1] = psn_plus_two;
       2'b00:   step_psn[1] = run_psn;
       default: step_psn[1] = psn_plus_one;
@@ -193,12 +196,13 @@ module sw_seq_unload #(
   end
 
   assign run_finish = (run_n == 2'd1 && run_left_one) || (run_n == 2'd2 && run_left_two);
-  assign skip_pop   = run_finish && run_listed;
+  assign skip_pop = run_finish && run_listed;
 
   // A fully overrun frame has no skip ahead of its run, so its run starts
   // at once. Any other run waits until its skip has been issued.
-  assign run_load = !run_active && head_valid[0] && head[0].run &&
-                    (head[0].full || behind(rd_psn, head[0].psn));
+  assign run_load = !run_active && head_valid[0] && head[0].run && (head[0].full || behind(
+      rd_psn, head[0].psn
+  ));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,21 +248,21 @@ module sw_seq_unload #(
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
-      item_beat[i]            = '0;
-      item_beat[i].valid      = 1'b1;
-      item_beat[i].bank       = head[i].bank;
-      item_beat[i].phase      = head[i].phase;
-      item_beat[i].psn        = head[i].psn;
-      item_beat[i].has_next   = head[i].has_next;
-      item_beat[i].done       = head[i].done;
+      item_beat[i] = '0;
+      item_beat[i].valid = 1'b1;
+      item_beat[i].bank = head[i].bank;
+      item_beat[i].phase = head[i].phase;
+      item_beat[i].psn = head[i].psn;
+      item_beat[i].has_next = head[i].has_next;
+      item_beat[i].done = head[i].done;
       item_beat[i].shifted[0] = !skipped(head[i].psn, skip_old, skip_young, skip_fill);
       item_beat[i].shifted[1] = head[i].has_next &&
-                                !skipped(head[i].psn_last, skip_old, skip_young, skip_fill);
+          !skipped(head[i].psn_last, skip_old, skip_young, skip_fill);
     end
-    item_go[0] = !run_active && head_valid[0] && !head[0].run &&
-                 behind(rd_psn, head[0].psn_last) && (credit != '0);
-    item_go[1] = item_go[0] && head_valid[1] && !head[1].run &&
-                 behind(rd_psn, head[1].psn_last) && (credit > CREDIT_W'(1));
+    item_go[0] = !run_active && head_valid[0] && !head[0].run && behind(rd_psn, head[0].psn_last) &&
+        (credit != '0);
+    item_go[1] = item_go[0] && head_valid[1] && !head[1].run && behind(rd_psn, head[1].psn_last) &&
+        (credit > CREDIT_W'(1));
   end
 
   always_comb begin
@@ -275,8 +279,8 @@ module sw_seq_unload #(
     end else begin
       if (item_go[0]) unload[0] = item_beat[0];
       if (item_go[1]) unload[1] = item_beat[1];
-      pop      = 2'(item_go[0]) + 2'(item_go[1]);
-      issued   = pop;
+      pop = 2'(item_go[0]) + 2'(item_go[1]);
+      issued = pop;
       done_pop = 2'(item_go[0] && item_beat[0].done && item_beat[0].shifted[0]) +
                  2'(item_go[1] && item_beat[1].done && item_beat[1].shifted[0]);
     end
@@ -296,8 +300,7 @@ module sw_seq_unload #(
   a_skip_pop_held :
   assert property (@(posedge clk) disable iff (!rst_n) skip_pop |-> skip_fill != '0);
   a_run_within_arrival :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    run_current |-> run_taken <= run_arrived);
+  assert property (@(posedge clk) disable iff (!rst_n) run_current |-> run_taken <= run_arrived);
   a_run_beats_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
     run_active |-> unload[0].shifted == '0 && unload[1].shifted == '0);
@@ -307,10 +310,15 @@ module sw_seq_unload #(
   assert property (@(posedge clk) disable iff (!rst_n) run_load |-> head[0].count != '0);
   a_unload_after_shift :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!unload[0].valid || !unload[0].shifted[0] || behind(rd_psn, unload[0].psn)) &&
-    (!unload[1].valid || !unload[1].shifted[0] || behind(rd_psn, unload[1].psn)) &&
-    (!unload[0].valid || !unload[0].shifted[1] || behind(rd_psn, unload[0].psn + 1'b1)) &&
-    (!unload[1].valid || !unload[1].shifted[1] || behind(rd_psn, unload[1].psn + 1'b1)));
+    (!unload[0].valid || !unload[0].shifted[0] || behind(
+      rd_psn, unload[0].psn
+  )) && (!unload[1].valid || !unload[1].shifted[0] || behind(
+      rd_psn, unload[1].psn
+  )) && (!unload[0].valid || !unload[0].shifted[1] || behind(
+      rd_psn, unload[0].psn + 1'b1
+  )) && (!unload[1].valid || !unload[1].shifted[1] || behind(
+      rd_psn, unload[1].psn + 1'b1
+  )));
 `endif
 
 endmodule

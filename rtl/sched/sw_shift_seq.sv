@@ -13,22 +13,22 @@ module sw_shift_seq #(
     parameter type eunload_t = sw_build_pkg::eunload_t,
     parameter type ecredit_t = sw_build_pkg::ecredit_t
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  fstream_t                       in,
-    input  bank_t              [      1:0] bank,
-    output cmd_t                           cmd,
-    input  nstat_t                         stat,
-    output ebeat_t                         ebeat,
-    output eunload_t                       eunload,
-    input  ecredit_t                       ecredit,
-    input  logic               [      1:0] egress_in_use,
-    output logic                           rec_valid,
-    output sw_pkg::sw_record_t             rec,
-    output logic               [      1:0] in_use,
-    output logic                           pattern_open,
-    output logic                           capture_active,
-    output sw_pkg::sw_events_t             events
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  fstream_t                 in,
+    input  bank_t              [1:0] bank,
+    output cmd_t                     cmd,
+    input  nstat_t                   stat,
+    output ebeat_t                   ebeat,
+    output eunload_t                 eunload,
+    input  ecredit_t                 ecredit,
+    input  logic               [1:0] egress_in_use,
+    output logic                     rec_valid,
+    output sw_pkg::sw_record_t       rec,
+    output logic               [1:0] in_use,
+    output logic                     pattern_open,
+    output logic                     capture_active,
+    output sw_pkg::sw_events_t       events
 );
 
   import sw_pkg::*;
@@ -99,24 +99,28 @@ module sw_shift_seq #(
   // Write side
   // --------------------------------------------------------------------------
 
-  logic                                 beat_push;
-  beat_item_t                           beat_item;
-  logic                                 ctrl_push;
-  ctrl_item_t                           ctrl_item;
-  ctrl_item_t                           ctrl_entry;
-  logic                                 unload_push;
-  unload_item_t                         unload_item;
-  logic         [   BEAT_COUNT_W-1:0]   beat_count;
-  logic         [   CTRL_COUNT_W-1:0]   ctrl_count;
-  logic         [ UNLOAD_COUNT_W-1:0]   unload_count;
-  logic         [          POS_W-1:0]   beat_wr;
-  logic         [          RUN_W-1:0]   run_wr;
-  logic                                 run_open;
-  logic         [    RUN_BEATS_W-1:0]   run_arrived;
-  logic                                 capture_pop;
-  logic         [                1:0]   handoff;
-  logic                                 open_bank;
-  sw_events_t                           ingest_events;
+  logic                              beat_push;
+  beat_item_t                        beat_item;
+  logic                              ctrl_push;
+  ctrl_item_t                        ctrl_item;
+  ctrl_item_t                        ctrl_entry;
+  logic                              unload_push;
+  unload_item_t                      unload_item;
+  logic         [  BEAT_COUNT_W-1:0] beat_count;
+  logic         [  CTRL_COUNT_W-1:0] ctrl_count;
+  logic         [UNLOAD_COUNT_W-1:0] unload_count;
+  logic         [         POS_W-1:0] beat_wr;
+  logic         [         RUN_W-1:0] run_wr;
+  logic                              run_open;
+  logic         [   RUN_BEATS_W-1:0] run_arrived;
+  logic                              capture_pop;
+  logic         [               1:0] handoff;
+  logic                              open_bank;
+  sw_events_t                        ingest_events;
+  logic                              ctrl_push_q;
+  ctrl_item_t                        ctrl_entry_q;
+  logic                              ctrl_hold;
+  logic         [  CTRL_COUNT_W-1:0] ctrl_taken;
 
   sw_seq_ingest #(
       .CFG          (CFG),
@@ -151,19 +155,14 @@ module sw_shift_seq #(
       .events      (ingest_events)
   );
 
-  // Control items pass a register on their way into the queue, because the
-  // end rules are too deep to reach the queue's storage in the same cycle.
-  // Beats wait while an item is on its way, so none overtakes it.
-  logic                    ctrl_push_q;
-  ctrl_item_t              ctrl_entry_q;
-  logic                    ctrl_hold;
-  logic [CTRL_COUNT_W-1:0] ctrl_taken;
-
   always_comb begin
     ctrl_entry     = ctrl_item;
     ctrl_entry.pos = beat_wr;
   end
 
+  // Control items pass a register on their way into the queue, because the
+  // end rules are too deep to reach the queue's storage in the same cycle.
+  // Beats wait while an item is on its way, so none overtakes it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_wr      <= '0;
@@ -243,11 +242,11 @@ module sw_shift_seq #(
   // Unload release
   // --------------------------------------------------------------------------
 
-  logic                     skip_full;
-  logic                     skip_issue;
-  unload_t       [     1:0] unload;
-  logic          [     1:0] done_pop;
-  logic          [SW_PSN_W-1:0] rd_psn;
+  logic                   skip_full;
+  logic                   skip_issue;
+  unload_t [         1:0] unload;
+  logic    [         1:0] done_pop;
+  logic    [SW_PSN_W-1:0] rd_psn;
 
   sw_seq_unload #(
       .CFG          (CFG),
@@ -278,9 +277,9 @@ module sw_shift_seq #(
   // Command issue
   // --------------------------------------------------------------------------
 
-  logic       capture_bank;
-  logic [1:0] unload_count_q;
-  sw_events_t issue_events;
+  logic             capture_bank;
+  logic       [1:0] unload_count_q;
+  sw_events_t       issue_events;
 
   sw_seq_issue #(
       .CFG        (CFG),

@@ -20,22 +20,22 @@ module tb_seq;
   // Clock, reset and DUT
   // --------------------------------------------------------------------------
 
-  logic                  clk;
-  logic                  rst_n;
-  fstream_t              in;
-  bank_t      [     1:0] bank;
-  cmd_t                  cmd;
-  nstat_t                stat;
-  ebeat_t                ebeat;
-  eunload_t              eunload;
-  ecredit_t              ecredit;
-  logic       [     1:0] egress_in_use;
-  logic                  rec_valid;
-  sw_record_t            rec;
-  logic       [     1:0] in_use;
-  logic                  pattern_open;
-  logic                  capture_active;
-  sw_events_t            events;
+  logic             clk;
+  logic             rst_n;
+  fstream_t         in;
+  bank_t      [1:0] bank;
+  cmd_t             cmd;
+  nstat_t           stat;
+  ebeat_t           ebeat;
+  eunload_t         eunload;
+  ecredit_t         ecredit;
+  logic       [1:0] egress_in_use;
+  logic             rec_valid;
+  sw_record_t       rec;
+  logic       [1:0] in_use;
+  logic             pattern_open;
+  logic             capture_active;
+  sw_events_t       events;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -105,74 +105,74 @@ module tb_seq;
     int abandoned;
   } ev_count_t;
 
-  tb_scenario_t sc;
-  tb_generator  gen;
-  tb_tracker    trk;
-  tb_rng        node_rng;
-  tb_rng        egress_rng;
-  bit           running;
-  int           cyc;
-  int           drive_idx;
-  int           errors;
-  int           passed;
-  int           failed;
+  tb_scenario_t       sc;
+  tb_generator        gen;
+  tb_tracker          trk;
+  tb_rng              node_rng;
+  tb_rng              egress_rng;
+  bit                 running;
+  int                 cyc;
+  int                 drive_idx;
+  int                 errors;
+  int                 passed;
+  int                 failed;
 
   // Command scoreboard
-  int           fi;
-  bit           started;
-  int           sent;
-  bit           start_inv_exp;
-  bit           start_inv_seen;
-  int           vcount;
-  int           capcount;
-  bit           window_open;
-  int           window_start;
-  int           last_capture_cyc;
-  int           overrun_frames;
-  int           refused_frames;
-  int           conflict_frames;
-  int           pair_cmds;
-  int           unload_pairs;
-  exp_rec_t     exp_recs         [     $];
-  ev_count_t    ev_exp;
-  ev_count_t    ev_got;
-  int           shift_cyc        [   int];
-  bit           skip_claim       [   int];
-  int           held             [     $];
-  int           first_unload     [   int];
+  int                 fi;
+  bit                 started;
+  int                 sent;
+  bit                 start_inv_exp;
+  bit                 start_inv_seen;
+  int                 vcount;
+  int                 capcount;
+  bit                 window_open;
+  int                 window_start;
+  int                 last_capture_cyc;
+  int                 overrun_frames;
+  int                 refused_frames;
+  int                 conflict_frames;
+  int                 pair_cmds;
+  int                 unload_pairs;
+  exp_rec_t           exp_recs         [      $];
+  ev_count_t          ev_exp;
+  ev_count_t          ev_got;
+  int                 shift_cyc        [int];
+  bit                 skip_claim       [int];
+  int                 held             [      $];
+  int                 first_unload     [int];
 
   // Node model
-  cmd_t         cmd_pipe         [    TL];
-  nstat_t       stat_pipe        [    TL];
-  bit           cmp_q            [VRD_LAT];
-  bit           busy_o;
-  bit           timeout_o;
-  int           hs_wait;
-  int           hs_len;
-  bit           hs_timeout;
-  bit           unload_valid;
-  int           node_frames;
-  int           node_vcount;
-  int           node_capcount;
-  bit           cmp_by_v         [   int];
-  bit           cap_to           [   int];
+  cmd_t               cmd_pipe         [     TL];
+  nstat_t             stat_pipe        [     TL];
+  bit                 cmp_q            [VRD_LAT];
+  bit                 busy_o;
+  bit                 timeout_o;
+  int                 hs_wait;
+  int                 hs_len;
+  bit                 hs_timeout;
+  bit                 unload_valid;
+  int                 node_frames;
+  int                 node_vcount;
+  int                 node_capcount;
+  bit                 cmp_by_v         [int];
+  bit                 cap_to           [int];
 
   // Egress model
-  ebeat_t       exp_ebeats       [     $];
-  exp_unload_t  exp_unloads      [     $];
-  int           unload_seen;
-  int           issued_total;
-  int           credit_total;
-  int           out_fill;
-  int           out_pipe         [     $];
-  int           ebeat_payload;
-  int           unload_hist      [     $];
-  int           replay_peak;
-  int           beat_peak;
-  int           egress_fi;
-  int           seq_frames       [     2];
-  int           seq_frames_hist  [     2][2];
-  logic         [1:0] in_use_drive_hist[2];
+  ebeat_t             exp_ebeats       [      $];
+  exp_unload_t        exp_unloads      [      $];
+  int                 unload_seen;
+  int                 issued_total;
+  int                 credit_total;
+  int                 out_fill;
+  int                 out_pipe         [      $];
+  int                 ebeat_payload;
+  int                 unload_hist      [      $];
+  int                 replay_peak;
+  int                 beat_peak;
+  int                 egress_fi;
+  int                 seq_frames       [      2];
+  int                 seq_frames_hist  [      2] [2];
+  logic         [1:0] in_use_drive_hist[      2];
 
   task automatic fail(string msg);
     errors++;
@@ -234,22 +234,22 @@ module tb_seq;
   // not visible in the command, so the verdict fields tell it apart, and the
   // record decides where both readings give the same fields.
   task automatic check_verdict(cmd_t c, tb_frame f);
-    tb_tracker     t0;
-    tb_tracker     t1;
-    end_result_t   er0;
-    end_result_t   er1;
-    end_result_t   er;
-    exp_rec_t      e;
-    bit            ovr;
-    bit            either;
-    bit            m0;
-    bit            m1;
-    t0  = trk.copy();
-    t1  = trk.copy();
+    tb_tracker   t0;
+    tb_tracker   t1;
+    end_result_t er0;
+    end_result_t er1;
+    end_result_t er;
+    exp_rec_t    e;
+    bit          ovr;
+    bit          either;
+    bit          m0;
+    bit          m1;
+    t0 = trk.copy();
+    t1 = trk.copy();
     er0 = t0.finish(f, 0);
     er1 = t1.finish(f, 1);
-    m0  = end_matches(c, er0);
-    m1  = end_matches(c, er1);
+    m0 = end_matches(c, er0);
+    m1 = end_matches(c, er1);
     either = 0;
     if (sent < f.nbeats) begin
       ovr = 1;
@@ -276,9 +276,18 @@ module tb_seq;
       end else begin
         refused_frames++;
         if (sent != 0) fail($sformatf("refused seq %0d sent beats", f.seq));
-        if (sc.check_early_run && f.nbeats > 2 * OUT_DEPTH &&
-            !(first_unload.exists(fi) && first_unload[fi] < cyc))
-          fail($sformatf("run of refused seq %0d waited for its control item (eof %0d, verdict %0d, first unload %0d)", f.seq, f.eof_idx, cyc, first_unload.exists(fi) ? first_unload[fi] : -1));
+        if (sc.check_early_run && f.nbeats > 2 * OUT_DEPTH && !(first_unload.exists(
+                fi
+            ) && first_unload[fi] < cyc))
+          fail($sformatf(
+               "run of refused seq %0d waited for its control item (eof %0d, verdict %0d, first unload %0d)",
+               f.seq,
+               f.eof_idx,
+               cyc,
+               first_unload.exists(
+                   fi
+               ) ? first_unload[fi] : -1
+               ));
       end
     end else if (ovr && sent == f.nbeats) begin
       if (!er0.capture) fail($sformatf("overrun of seq %0d without cause", f.seq));
@@ -365,8 +374,8 @@ module tb_seq;
         int p;
         p = int'(c.psn);
         foreach (held[i])
-          if (psn_diff(p, held[i]) >= SW_WINDOW)
-            fail($sformatf("packet %0d shifted while packet %0d is held", p, held[i]));
+        if (psn_diff(p, held[i]) >= SW_WINDOW)
+          fail($sformatf("packet %0d shifted while packet %0d is held", p, held[i]));
         if (skip_claim.exists(p)) fail($sformatf("packet %0d shifted after a skipped unload", p));
         shift_cyc[p] = cyc;
         held.push_back(p);
@@ -438,8 +447,18 @@ module tb_seq;
           u.has_next != x.has_next || u.done != x.done)
         fail($sformatf(
              "unload %0d bank/phase/psn/next/done %0d/%0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d/%0d",
-             unload_seen, u.bank, u.phase, u.psn, u.has_next, u.done, x.bank, x.phase, x.psn,
-             x.has_next, x.done));
+             unload_seen,
+             u.bank,
+             u.phase,
+             u.psn,
+             u.has_next,
+             u.done,
+             x.bank,
+             x.phase,
+             x.psn,
+             x.has_next,
+             x.done
+             ));
       if (cyc <= x.drive + 4)
         fail($sformatf("unload of packet %0d before its beat arrived", x.psn));
       for (int k = 0; k < (x.has_next ? 2 : 1); k++) begin
@@ -448,8 +467,7 @@ module tb_seq;
         if (u.shifted[k]) begin
           if (!shift_cyc.exists(q)) fail($sformatf("unload of packet %0d before its shift", q));
         end else begin
-          if (shift_cyc.exists(q))
-            fail($sformatf("shifted packet %0d unloaded as skipped", q));
+          if (shift_cyc.exists(q)) fail($sformatf("shifted packet %0d unloaded as skipped", q));
           skip_claim[q] = 1;
         end
       end
@@ -461,7 +479,8 @@ module tb_seq;
     end
     if (n == 2) unload_pairs++;
     if (c.unload[1].valid && !c.unload[0].valid) fail("unload 1 without unload 0");
-    if (int'(eunload.count) != n) fail($sformatf("eunload.count %0d for %0d beats", eunload.count, n));
+    if (int'(eunload.count) != n)
+      fail($sformatf("eunload.count %0d for %0d beats", eunload.count, n));
     issued_total += n;
   endtask
 
@@ -587,8 +606,8 @@ module tb_seq;
       if (out_pipe.size() > REPLY_LAT + SW_EGRESS_MERGE_LAT) arrived = out_pipe.pop_front();
       out_fill += arrived;
       if (issued_total - credit_total > OUT_DEPTH)
-        fail($sformatf("%0d unload beats hold credit, above %0d", issued_total - credit_total,
-                       OUT_DEPTH));
+        fail($sformatf(
+             "%0d unload beats hold credit, above %0d", issued_total - credit_total, OUT_DEPTH));
       ecredit.credit <= 0;
       if (out_fill > 0 && egress_ready()) begin
         out_fill--;
@@ -604,6 +623,11 @@ module tb_seq;
       if (sc.check_replay && replay > REPLAY_DEPTH)
         fail($sformatf("replay queue holds %0d beats, above %0d", replay, REPLAY_DEPTH));
       if (dut.beat_count > beat_peak) beat_peak = dut.beat_count;
+
+      // Queue depths, read at the queues against the configuration
+      if (int'(dut.beat_count) > int'(CFG.beat_fifo_depth)) fail("stimulus FIFO overflow");
+      if (int'(dut.ctrl_count) > int'(CFG.ctrl_depth)) fail("control queue overflow");
+      if (int'(dut.unload_count) > int'(CFG.unload_depth)) fail("unload queue overflow");
 
       // Banks in use
       for (int b = 0; b < 2; b++) begin
@@ -786,16 +810,16 @@ module tb_seq;
     node_capcount = 0;
     cmp_by_v.delete();
     cap_to.delete();
-    unload_seen   = 0;
-    issued_total  = 0;
-    credit_total  = 0;
-    out_fill      = 0;
+    unload_seen  = 0;
+    issued_total = 0;
+    credit_total = 0;
+    out_fill     = 0;
     out_pipe.delete();
     ebeat_payload = 0;
     unload_hist.delete();
-    replay_peak   = 0;
-    beat_peak     = 0;
-    egress_fi     = 0;
+    replay_peak = 0;
+    beat_peak   = 0;
+    egress_fi   = 0;
     for (int b = 0; b < 2; b++) begin
       seq_frames[b]         = 0;
       seq_frames_hist[0][b] = 0;
@@ -804,18 +828,18 @@ module tb_seq;
     in_use_drive_hist[0] = '0;
     in_use_drive_hist[1] = '0;
 
-    bank           = '0;
-    bank[0].valid  = 1;
-    bank[0].plen   = PLEN_W'(s.plen[0]);
-    bank[0].patlen = 16'(s.patlen[0]);
-    bank[0].limit  = 12'd4095;
-    bank[1].valid  = 1;
-    bank[1].plen   = PLEN_W'(s.plen[1]);
-    bank[1].patlen = 16'(s.patlen[1]);
-    bank[1].limit  = 12'd4095;
+    bank                 = '0;
+    bank[0].valid        = 1;
+    bank[0].plen         = PLEN_W'(s.plen[0]);
+    bank[0].patlen       = 16'(s.patlen[0]);
+    bank[0].limit        = 12'd4095;
+    bank[1].valid        = 1;
+    bank[1].plen         = PLEN_W'(s.plen[1]);
+    bank[1].patlen       = 16'(s.patlen[1]);
+    bank[1].limit        = 12'd4095;
 
-    rst_n          = 1'b0;
-    running        = 0;
+    rst_n                = 1'b0;
+    running              = 0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     @(posedge clk);
@@ -879,9 +903,10 @@ module tb_seq;
     if (s.expect_pairs && pair_cmds == 0) fail("no two-beat command seen");
     if (s.expect_pairs && unload_pairs == 0) fail("no two-beat unload seen");
 
-    $display("%s: %0d frames, %0d captures, %0d overruns (%0d refused, %0d second captures), %0d pairs, %0d unload pairs, FIFO peak %0d, replay peak %0d, %0d cycles, %0d errors",
-             s.name, gen.frames.size(), capcount, overrun_frames, refused_frames,
-             conflict_frames, pair_cmds, unload_pairs, beat_peak, replay_peak, cyc, errors);
+    $display(
+        "%s: %0d frames, %0d captures, %0d overruns (%0d refused, %0d second captures), %0d pairs, %0d unload pairs, FIFO peak %0d, replay peak %0d, %0d cycles, %0d errors",
+        s.name, gen.frames.size(), capcount, overrun_frames, refused_frames, conflict_frames,
+        pair_cmds, unload_pairs, beat_peak, replay_peak, cyc, errors);
     if (errors == 0) passed++;
     else failed++;
   endtask

@@ -38,7 +38,8 @@ The table lists the units and their modules.
    * - Framer
      - ``sw_framer``, ``sw_delin``, ``sw_crc32c``
    * - Slot scheduler and sequencer
-     - ``sw_slot_sched``, ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``
+     - ``sw_slot_sched``, ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``,
+       ``sw_seq_unload``, ``sw_seq_queue``
    * - Scan node
      - ``sw_node``, ``sw_node_cmp``, ``sw_node_regs``, ``sw_node_resp``
    * - Egress
@@ -150,26 +151,33 @@ The sequencer's ingest side delays the stream by four cycles so that a
 frame's end item is written together with its verdict. It passes every beat
 of a delivered frame to the egress as ``ebeat_t`` and writes three queues in
 stream order. The table lists the queues. Each sits behind the RAM wrapper,
-and a queue that is read or written twice in one cycle is split into an even
-and an odd bank by entry index.
+and a queue that is read twice in one cycle is split into an even and an odd
+bank by entry index. Each queue shows its two oldest entries from a head
+buffer of registers (eight entries, four for the control queue), so the issue
+logic starts from flops. An item written to an empty queue is at the head in
+the next cycle. An item written to the RAM is read no earlier than two cycles
+after its write, because a write that meets a read of its macro bank lands
+one cycle late. Control items pass one register before the control queue,
+because the end rules are too deep to reach its storage in the same cycle,
+and no beat is issued while a control item is on its way to the head.
 
 .. list-table::
    :header-rows: 1
 
    * - Queue
-     - Entries
+     - Entries (large, small)
      - Item
      - Banks
    * - Stimulus
-     - 64 (``beat_fifo_depth``)
-     - Payload beat with phase, PSN and packet end
+     - 128, 128 (``beat_fifo_depth``)
+     - Payload beat with phase, packet end and ``has_next``
      - Even and odd
    * - Control
-     - 96 (``ctrl_depth``)
-     - Frame start, skip, verdict, invalidate, capture, record
+     - 256, 64 (``ctrl_depth``)
+     - Frame start, skip, verdict with commit, invalidate, capture and record
      - One
    * - Unload
-     - 384 (``unload_depth``)
+     - 512, 512 (``unload_depth``)
      - Unload of one payload beat, or a run of skipped beats
      - Even and odd
 
@@ -178,45 +186,66 @@ as items are written and attaches its decisions (commit, invalidate, capture)
 to them. A control item carries the number of stimulus beats written before
 it and is issued once exactly those beats have been issued.
 
+A frame writes at most three control items: a frame start when the frame
+start invalidates unload (otherwise the first beat or a later item carries
+it), at most one skip, and one verdict item that holds the commit,
+invalidate, capture and record decisions. R_A (section 3.3) counts these
+three items for the last admitted frame.
+
 Every payload beat written to the stimulus FIFO also gets one unload item.
 It holds the bank, phase, PSN, ``has_next`` and ``done`` of the beat and the
 PSN of the last packet it touches (``psn + has_next``). It holds no shifted
 flags, because an overrun later in a long packet can still skip a packet
 whose first beats were queued. The flags are set when the item is released
-(section 3.4).
+(section 3.4). A run item holds the bank, phase and PSN of its first beat,
+its beat count to the end of the frame, and whether its frame was fully
+overrun (``full``) or its skip enters the skip list (``listed``).
 
 3.3 Overrun and admission
 -------------------------
 
 A payload beat is an overrun when it finds the stimulus FIFO full or fewer
-than two free unload entries. The first packet that the beat touches and
+than R_A free unload entries. The first packet that the beat touches and
 every later packet of the frame are skipped. The beat and the rest of the
 frame's payload are not queued. In their place the sequencer writes at once a
 skip item with the remaining PSN count to the control queue and a single run
 item to the unload queue, holding the bank, phase, PSN and beat count of the
-remaining payload. Packets before the skipped one stay shifted. Queued beats
-of the skipped packet are unloaded with its ``shifted`` flag clear, and the
-beat that holds the end of the last shifted packet and the start of the first
+remaining payload. The beat count is ceil(COUNT x P / W) less the beats
+already received. The payload length is formed from the descriptor at the
+sequencer input during the four cycles of the delay line, with the multiply
+split at bit 7 of P. Packets before the skipped one stay shifted. Queued beats of the
+skipped packet are unloaded with its ``shifted`` flag clear, and the beat
+that holds the end of the last shifted packet and the start of the first
 skipped one is unloaded with ``shifted`` equal to ``2'b01``.
+
+The unload queue stops at R_A free entries, and not at the one entry that
+the run item needs, because a long admitted frame could otherwise fill the
+queue and leave no entry for the run items of the fully overrun frames that
+follow it.
 
 A frame start is admitted only when the control queue and the unload queue
 both have at least R_A free entries. Otherwise the frame is fully overrun.
-None of its beats are queued, and it takes exactly one control item, holding
-its frame start, the skip of all its packets, its verdict and its record with
-OVR, and at most one run item. Its pattern becomes unclean.
+None of its beats are queued. It takes exactly one control item, written at
+its end, holding its frame start, the skip of all its packets, its verdict
+and its record with OVR. A frame with payload also takes one run item,
+written at its first payload beat, with ``full`` set. The skip of a fully
+overrun frame never enters the skip list, and a frame with a COUNT of zero
+has neither a skip nor a run. Its pattern becomes unclean.
 
 A LAST frame whose capture item would be written while another capture item
 still waits in the control queue is reported as an overrun of that frame and
-its capture is suppressed. At most one capture is then queued behind the one
-in progress, and R_A covers the fully overrun frames that arrive, at one per
-F_MIN beats, while the queue head is held by those two windows, the stimulus
-FIFO ahead of them and one credit loop:
+its capture is suppressed. A capture item that is issued in the same cycle no
+longer waits. At most one capture is then queued behind the one in progress,
+and R_A covers the fully overrun frames that arrive, at one per F_MIN beats,
+while the queue head is held by those two windows, the stimulus FIFO ahead
+of them and one credit loop, plus the three control items of the last
+admitted frame:
 
-  R_A = ceil((2 x T_W + N_BEAT + L_K) / F_MIN) + 1
+  R_A = ceil((2 x T_W + N_BEAT + L_K) / F_MIN) + 3
 
 F_MIN is the shortest delivered frame, sync, header and CRC with a COUNT of
-zero (3 beats in the large build, 12 in the small build). R_A is 54 in the
-large build and 15 in the small build (``sw_admit_reserve``). Under the
+zero (3 beats in the large build, 12 in the small build). R_A is 78 in the
+large build and 22 in the small build (``sw_admit_reserve``). Under the
 idle-beat rule of the interface specification (section Throughput and
 overrun) neither rule takes effect, and neither queue can overflow in any
 traffic. Both are asserted.
@@ -228,7 +257,8 @@ Each cycle the sequencer sends one ``cmd_t`` down the command tree. It has a
 shift part, taken from the stimulus and control queues, and an unload part of
 up to two beats taken from the unload queue. A node applies the parts in this
 order: frame start, beats (one or two), verdict, invalidate, capture,
-unload 0, unload 1.
+unload 0, unload 1. The command tree registers are reset, so no command is
+seen by a node in the cycles after reset.
 
 Two stimulus beats go together only when they belong to one frame and hold
 at most one packet end. A skip item advances the issue PSN past the skipped
@@ -236,27 +266,51 @@ packets and sends nothing to the nodes. During a capture window no command
 carries beats, a frame start, a verdict or a capture, but commands that carry
 only unload beats continue.
 
-The unload queue is read in order. Its head is released when its last packet
-has been shifted or skipped by this command or an earlier one. The read side
-expands a run item into beats, two per cycle, by stepping the phase by W and
-the PSN by one whenever the phase passes P, and every beat of a run has
-``shifted`` equal to zero. Beats of different frames may share a command,
-because every unload beat carries its own bank.
+The unload queue is read in order. A beat item is released when its last
+packet has been shifted or skipped by an earlier command. The release
+compares the item's last PSN with the registered issue PSN, so an unload
+leaves at the earliest in the command after the shift of its last packet.
+Two beat items can share a command. Beats of different frames may share a
+command, because every unload beat carries its own bank.
 
-Each issued skip enters a skip list of four PSN ranges, and a skip item waits
-while the list is full. A released beat item gets ``shifted`` clear for every
-packet that lies in one of the two oldest ranges, and set otherwise. A range
-leaves the list once a beat touching its last packet has been released. A
-beat never touches two ranges, because a range runs to the end of its frame,
-so two ranges serve the two beats of one command.
+A run item is taken into the run expander when it reaches the head. A run of
+a partially overrun frame waits until its skip has been issued. A run with
+``full`` set is taken at once, without waiting for its control item, because
+every packet of its frame is skipped whatever the verdict. Taking a run costs
+one cycle without unload beats. The expander sends up to two beats of the
+run per cycle. The beat after one at phase f and PSN q has phase f + W and
+PSN q when f + W < P, and phase f + W - P and PSN q + 1 otherwise, so the
+phase stays between 0 and P - 1. Every beat of a run has ``shifted`` equal
+to zero, ``has_next`` set when the beat runs past the end of its packet and
+is not the last beat of the run, and ``done`` set when it holds the end of
+its packet. Only the run of the frame that the ingest is still receiving can
+get ahead of its input. The expander compares the runs taken with the runs
+written, and sends a beat of that run only after the ingest has received it.
+
+Each issued skip of a partially overrun frame enters a skip list of four PSN
+ranges, and such a skip item waits while the list is full. A released beat
+item gets ``shifted`` clear for every packet that lies in one of the two
+oldest ranges, and set otherwise. A range leaves the list when the last beat
+of its frame's run is released, which is the last payload beat of the frame.
+A beat never touches two ranges, because a range runs to the end of its
+frame, so two ranges serve the two beats of one command.
 
 A command whose shift part ends packet p is issued only when every shifted
 packet q with p - q of at least 4 (modulo 2^16) has had its ``done`` beat
-unloaded in an earlier command. The sequencer checks this against a four-entry list of the
-PSNs held in the nodes. A command carries unload beats only when the output
-queue credit covers them. The credit counter starts at ``out_depth`` after
-reset, falls by the unload beats issued and rises by one for every
-``ecredit_t.credit`` pulse.
+unloaded in an earlier command. The sequencer keeps the PSNs of the shifted
+packets whose ``done`` beat has not been unloaded in a four-entry list, in
+shift order, and compares p with the oldest. An entry leaves the list in
+the cycle after the command with its ``done`` beat (``done`` and
+``shifted[0]`` set), which can delay a shift by one cycle but keeps the
+unload release off the list. A node ignores
+``done`` for a packet whose ``shifted`` flag is clear, and the sequencer
+does not rely on it.
+
+A command carries unload beats only when the output queue credit covers
+them. The credit counter starts at ``out_depth`` after reset, falls by the
+unload beats issued and rises by one for every ``ecredit_t.credit`` pulse.
+``eunload_t.count`` is registered with the command and gives its number of
+unload beats in the cycle the command leaves its register.
 
 The table gives the node's action for each ``cmd_t`` field.
 
@@ -435,9 +489,11 @@ its packet reads the entry after the write. The node reads the window L_C
 cycles after the unload reaches it and uses the remaining cycles for the lane
 extract and the reply register.
 
-The depths follow from T_W (40 cycles), N_BEAT (64), P_MAX / W (128 in both
-builds) and the latencies above. The table gives each bound. The figures are
-derived here and have not been measured.
+The depths follow from T_W (40 cycles), N_BEAT (128), P_MAX / W (128 in both
+builds), R_A (section 3.3) and the latencies above. The table gives each
+bound and the depth set in ``sw_pkg``, which is the bound rounded up to a
+power of two as the sequencer's queues need. The bounds are derived here and
+have not been measured.
 
 .. list-table::
    :header-rows: 1
@@ -457,36 +513,63 @@ derived here and have not been measured.
      - 70
      - 66
      - 72
+   * - Control queue
+     - 2 x (ceil((N_BEAT + T_W) / F_MIN) + 1) + R_A
+     - 192
+     - 52
+     - 256, 64
    * - Unload queue
      - N_BEAT + P_MAX / W + ``out_depth`` + T_W + R_A
-     - 358
-     - 319
-     - 384
+     - 446
+     - 390
+     - 512
    * - Replay queue
-     - N_BEAT + P_MAX / W + T_W + 2 x L_K + R_A
-     - 316
-     - 273
-     - 384
+     - N_BEAT + P_MAX / W + T_W + 2 x L_K + H
+     - 549
+     - 543
+     - 1024
    * - Frame queue
      - Replay bound / F_MIN + 2
-     - 108
-     - 25
-     - 128
+     - 185
+     - 48
+     - 256, 64
 
 The output queue bound comes from the capture window. Before a capture the
 egress has caught up. During the window no packet is shifted and the input
 adds at most T_W beats to the stimulus FIFO. Afterwards shifting and unload
 run at up to two beats per cycle while the send side drains one, so the
 backlog moves into the output queue, and up to 2 x L_K unload beats hold
-credit on the way. With P >= W a beat touches at most two packets, so four
-window entries cover the packets of the beats in flight and shifting never
-waits for the window in normal operation. A shortfall of credit only delays
-unloads and never overflows a queue.
+credit on the way. A shortfall of credit only delays unloads and never
+overflows a queue.
 
-Each bank's flight count falls when the command carrying the last unload
-beat of a frame in that bank is issued, or the frame's last control item for
-a frame without payload. The bank stays in use for T_L + L_U
-cycles more, so a node never answers an unload from a rewritten map.
+With P >= W a beat touches at most two packets, so four window entries cover
+the packets of short beats in flight. After a packet of P_MAX bits, however,
+the window credit holds the shift of the packet four later until all
+P_MAX / W beats of the long packet have been unloaded through the output
+queue at one beat per cycle, and the stimulus FIFO takes the input
+meanwhile. The FIFO therefore holds 128 beats. A frame of two P_MAX packets
+followed back to back by a FIRST frame of 400 short packets in the other bank
+peaks at 63 beats in the large build and 53 in the small build (sequencer
+unit runs of ``make test``, scenario ``bank_switch_backlog``).
+
+The control queue holds up to two items per frame in normal operation
+(frame start and verdict), for the frames whose beats wait in the stimulus
+FIFO or behind a capture window, plus R_A. The replay queue holds every
+payload beat from its arrival to its merge. Beats wait in the stimulus FIFO,
+for the rest of their packet, behind a capture window and in the credit
+loop. The term H adds the beats of fully overrun frames that arrive while the
+unload head is held, at most one per cycle for the 2 x T_W + N_BEAT + L_K
+cycles that R_A covers (223 in the large build, 221 in the small build).
+Because a fully overrun frame's run leaves as its beats arrive once it is at
+the head, no longer frame adds to this.
+
+A bank is in use from the descriptor of a frame that names it until the
+egress has sent that frame's CRC, and while a pattern that uses it is open
+or captures. The sequencer counts each frame from its descriptor until the
+egress has taken its sync beat, or until the end item of an adopted frame,
+and holds the count one cycle longer so that it overlaps the egress's own
+report. ``in_use`` is the OR of this count, the egress's per-bank
+``egress_in_use``, the open pattern's bank and the capture window's bank.
 
 The latency from a payload beat at ``pkt_in`` to the same beat at
 ``pkt_out`` is given in the interface specification (section Frames of

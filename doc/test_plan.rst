@@ -33,7 +33,8 @@ for each build unless the table says otherwise.
      - ``sw_framer``, ``sw_delin``, ``sw_crc32c``
    * - ``seq``
      - ``tb_seq``
-     - ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``
+     - ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``, ``sw_seq_unload``,
+       ``sw_seq_queue``
    * - ``node``
      - ``tb_node``
      - ``sw_node``, ``sw_node_cmp``, ``sw_node_regs``, ``sw_node_resp``

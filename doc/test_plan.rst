@@ -129,7 +129,7 @@ Interface Specification.
    * - Throughput, overrun and skips (8.5)
      - ``overrun``, ``review_d``, ``dr3_compare_loss``, ``efficiency``
      - ``seq``
-     - ``c_overrun``, ``c_skip``, ``c_skip_in_parts``
+     - ``c_overrun``, ``c_skip``, ``c_run_waits_input``
    * - Resets (11, 14.8, 16.7)
      - ``reset_mid_frame``, ``reset_rst_only``, ``reset_trst_only``,
        ``reset_both``, ``src_reset``
@@ -208,12 +208,12 @@ table lists the points.
    * - ``c_pair_with_end``
      - A two-beat command carries a packet end
    * - ``c_end_held_by_egress``
-     - A beat that ends a packet waits for the egress to release its response
-       entry
+     - A beat that ends a packet waits for the window credit, because older
+       packets still wait for unload credit from the egress
    * - ``c_skip``
-     - A skip command is sent to the nodes
-   * - ``c_skip_in_parts``
-     - A skip longer than the released response entries is sent in parts
+     - A skip item is issued
+   * - ``c_run_waits_input``
+     - A run of an overrun frame waits for payload beats still to arrive
    * - ``c_invalidate``
      - A command makes unload invalid in every node
    * - ``c_overrun``

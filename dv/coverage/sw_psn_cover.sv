@@ -102,14 +102,17 @@ module sw_psn_cover #(
 
   c_end_held_by_egress :
   cover property (@(posedge clk) disable iff (!rst_n)
-    u_shift_seq.u_issue.beat_count != '0 && u_shift_seq.u_issue.beat_head.ends &&
-    !u_shift_seq.u_issue.gate_open && !u_shift_seq.u_issue.stall);
+    u_shift_seq.u_issue.beat_valid[0] && u_shift_seq.u_issue.beat_head[0].ends &&
+    !u_shift_seq.u_issue.window_room && !u_shift_seq.u_issue.stall);
 
   c_skip :
-  cover property (@(posedge clk) disable iff (!rst_n) u_shift_seq.cmd.skip);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    u_shift_seq.u_issue.send_ctrl && u_shift_seq.u_issue.ctrl_head.skip);
 
-  c_skip_in_parts :
-  cover property (@(posedge clk) disable iff (!rst_n) u_shift_seq.u_issue.send_skip_part);
+  c_run_waits_input :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    u_shift_seq.u_unload.run_active && u_shift_seq.u_unload.run_current &&
+    !u_shift_seq.u_unload.run_one_ready);
 
   c_invalidate :
   cover property (@(posedge clk) disable iff (!rst_n) u_shift_seq.cmd.invalidate);

@@ -900,6 +900,8 @@ module tb_seq;
       fail($sformatf("%0d overruns at full rate", overrun_frames));
     if (!s.expect_overrun && !s.allow_overrun && refused_frames != 0)
       fail($sformatf("%0d frames refused", refused_frames));
+    if (s.expect_conflict && (conflict_frames == 0 || capcount < 2))
+      fail("no capture suppressed behind a waiting one, or none captured after it");
     if (s.expect_pairs && pair_cmds == 0) fail("no two-beat command seen");
     if (s.expect_pairs && unload_pairs == 0) fail("no two-beat unload seen");
 
@@ -1085,6 +1087,15 @@ module tb_seq;
     s.check_replay      = 1;
     s.fixed.push_back('{1, 1, 0, 2, 0, -1, 0});
     s.fixed.push_back('{1, 1, 1, 400, 0, -1, 0});
+    run_scenario(s);
+
+    // One-frame patterns back to back, so a capture meets one that waits
+    s                 = base("captures_back_to_back", 27);
+    s.plen[0]         = 2 * BUS_W;
+    s.patlen[0]       = 2;
+    s.timeout_pct     = 100;
+    s.expect_conflict = 1;
+    for (int i = 0; i < 30; i++) s.fixed.push_back('{1, 1, 0, 2, 0, -1, 0});
     run_scenario(s);
 
     $display("%0d passed, %0d failed", passed, failed);

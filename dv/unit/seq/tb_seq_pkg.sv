@@ -248,6 +248,7 @@ package tb_seq_pkg;
     bit        expect_pairs;
     bit        check_replay;
     bit        check_early_run;
+    bit        expect_conflict;
     bit        allow_overrun;
     int        stall_from;
     int        stall_len;

@@ -396,11 +396,11 @@ them.
      - Written
      - Read
    * - Replay
-     - 384 (``egress_depth``), even and odd
+     - 1024 (``egress_depth``), even and odd
      - Every payload beat of ``ebeat_t``
      - Up to two per cycle by the merge
    * - Frame
-     - 128 (``frame_depth``)
+     - 256 large, 64 small (``frame_depth``)
      - SEQ, PROV and ``empty`` at every ``sof``
      - By the send side at each sync word
    * - Record

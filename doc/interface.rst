@@ -61,11 +61,11 @@ The following values are the same in both builds.
    * - Parameter
      - Value
    * - Stimulus beat FIFO depth N_BEAT
-     - 64 beats
+     - 128 beats
    * - Response window per node
      - 4 packets
    * - Egress replay queue
-     - 384 beats
+     - 1024 beats
    * - Egress output queue
      - 72 beats
    * - Egress record queue

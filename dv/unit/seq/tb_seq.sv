@@ -841,18 +841,46 @@ module tb_seq;
     rst_n                = 1'b0;
     running              = 0;
     repeat (4) @(posedge clk);
-    #1 rst_n = 1'b1;
-    @(posedge clk);
-    #1 running = 1;
+
+    // The first beat can meet the first clock edge after reset
+    if (s.first_cycle) begin
+      #1 rst_n = 1'b1;
+      running   = 1;
+      in        = gen.cycles[0];
+      drive_idx = 1;
+    end else begin
+      #1 rst_n = 1'b1;
+      @(posedge clk);
+      #1 running = 1;
+    end
 
     limit = gen.cycles.size() + 20000;
     done  = 0;
-    while (!done && cyc < limit) begin
+    while (!done && cyc < limit && !(s.abort_at > 0 && cyc >= s.abort_at)) begin
       @(posedge clk);
       done = (drive_idx >= gen.cycles.size()) && (fi == gen.frames.size()) &&
           (exp_recs.size() == 0) && (exp_ebeats.size() == 0) && (exp_unloads.size() == 0) &&
           (issued_total == credit_total) && !window_open;
     end
+
+    // Reset in mid-traffic, between clock edges, with the queues full
+    if (s.abort_at > 0 && !done) begin
+      #3 rst_n = 1'b0;
+      running = 0;
+      repeat (2) @(posedge clk);
+      #1;
+      if (cmd != '0 || ebeat.beat || eunload.count != '0 || rec_valid || in_use != '0 ||
+          capture_active || pattern_open || events != '0)
+        fail("outputs not idle in reset");
+      if (dut.beat_count != '0 || dut.ctrl_count != '0 || dut.unload_count != '0)
+        fail("queues not empty in reset");
+      $display("%s: reset at cycle %0d after %0d frames, %0d overruns, %0d unloads, %0d errors",
+               s.name, cyc, fi, overrun_frames, unload_seen, errors);
+      if (errors == 0 && overrun_frames != 0 && unload_seen != 0) passed++;
+      else failed++;
+      return;
+    end
+
     repeat (20) @(posedge clk);
     #1 running = 0;
 
@@ -1087,6 +1115,24 @@ module tb_seq;
     s.check_replay      = 1;
     s.fixed.push_back('{1, 1, 0, 2, 0, -1, 0});
     s.fixed.push_back('{1, 1, 1, 400, 0, -1, 0});
+    run_scenario(s);
+
+    // Reset with full queues and an egress that holds its credit, then a
+    // scenario whose first beat meets the first clock edge after reset
+    s                   = base("reset_mid_traffic", 28);
+    s.frames            = 30;
+    s.plen[0]           = 2 * BUS_W + 5;
+    s.plen[1]           = BUS_W;
+    s.patlen[0]         = 300;
+    s.patlen[1]         = 200;
+    s.egress_mode       = 2;
+    s.min_frame_packets = 40;
+    s.abort_at          = 3000;
+    run_scenario(s);
+
+    s             = base("first_cycle_after_reset", 29);
+    s.first_cycle = 1;
+    s.max_gap     = 0;
     run_scenario(s);
 
     // One-frame patterns back to back, so a capture meets one that waits

@@ -249,6 +249,8 @@ package tb_seq_pkg;
     bit        check_replay;
     bit        check_early_run;
     bit        expect_conflict;
+    bit        first_cycle;
+    int        abort_at;
     bit        allow_overrun;
     int        stall_from;
     int        stall_len;
@@ -450,7 +452,7 @@ package tb_seq_pkg;
     function void make_cycles();
       int last_vrd;
       last_vrd = -1;
-      idle(3);
+      if (!sc.first_cycle) idle(3);
       foreach (frames[i]) begin
         tb_frame f;
         f = frames[i];

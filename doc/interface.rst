@@ -618,7 +618,9 @@ they hold at most one packet end, so it shifts up to one packet per cycle.
 After a capture window the backlog, at most T_W beats, drains at
 min(2, P/W) - 1 beats per cycle while payload arrives back to back, and at up
 to two beats per idle or non-payload cycle. A payload beat that arrives when
-the stimulus FIFO is full is a shift overrun. The first packet that the beat
+the stimulus FIFO is full is a shift overrun, and so is one that finds the
+sequencer's unload queue down to its admission reserve, which happens only
+when the tester breaks the idle-beat rule below. The first packet that the beat
 touches and the rest of that frame's packets are not shifted, their owned bits
 return as zero, the pattern is unclean and the frame record reports OVR.
 Packets of the frame that were shifted before the overrun return their
@@ -629,9 +631,11 @@ breaks the idle-beat rule below. A frame that arrives while the sequencer's
 queues are nearly full, because many short frames follow one another behind
 capture windows, has none of its packets shifted. A LAST frame whose capture
 would wait behind a capture that has not yet started is not captured, and its
-outcome is suppressed. In both cases the frame's record reports OVR, every
-beat of the frame is still sent with zeros in owned positions, and later
-frames are shifted and reported correctly once the queues have drained.
+outcome is suppressed. In both cases the frame's record reports OVR, and
+later frames are shifted and reported correctly once the queues have drained.
+Every beat of a frame with no packet shifted is still sent, with zeros in
+owned positions. The LAST frame whose capture is suppressed returns the
+responses of its shifted packets.
 
 The tester must leave enough idle beats after each LAST frame for the backlog
 to drain before the next capture. With P >= 3W/2 and frames of at least

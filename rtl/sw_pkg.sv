@@ -43,11 +43,11 @@ package sw_pkg;
       mems_per_group: 32,
       fuse_bits: 4096,
       packet_max: 4096,
-      beat_fifo_depth: 64,
-      ctrl_depth: 96,
-      unload_depth: 384,
-      egress_depth: 384,
-      frame_depth: 128,
+      beat_fifo_depth: 128,
+      ctrl_depth: 256,
+      unload_depth: 512,
+      egress_depth: 1024,
+      frame_depth: 256,
       out_depth: 72,
       record_depth: 16,
       tree_levels: 3,
@@ -67,11 +67,11 @@ package sw_pkg;
       mems_per_group: 16,
       fuse_bits: 1024,
       packet_max: 1024,
-      beat_fifo_depth: 64,
-      ctrl_depth: 96,
-      unload_depth: 384,
-      egress_depth: 384,
-      frame_depth: 128,
+      beat_fifo_depth: 128,
+      ctrl_depth: 64,
+      unload_depth: 512,
+      egress_depth: 1024,
+      frame_depth: 64,
       out_depth: 72,
       record_depth: 16,
       tree_levels: 2,
@@ -317,12 +317,13 @@ package sw_pkg;
     return 3 * 32 / bus_width;
   endfunction
 
-  // Free control and unload entries a frame start needs to be admitted
+  // Free control and unload entries a frame start needs to be admitted. The
+  // last admitted frame can still take three control items.
   function automatic int unsigned sw_admit_reserve(int unsigned bus_width,
                                                    int unsigned tree_levels,
                                                    int unsigned beat_fifo_depth);
     return (2 * SW_WINDOW_BUDGET + beat_fifo_depth + sw_credit_loop(tree_levels) +
-            sw_frame_min(bus_width) - 1) / sw_frame_min(bus_width) + 1;
+            sw_frame_min(bus_width) - 1) / sw_frame_min(bus_width) + 3;
   endfunction
 
   // --------------------------------------------------------------------------

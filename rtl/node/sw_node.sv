@@ -7,8 +7,8 @@ module sw_node #(
     parameter int unsigned INDEX = 0,
     parameter type cmd_t = sw_build_pkg::cmd_t,
     parameter type nstat_t = sw_build_pkg::nstat_t,
-    parameter type ereq_t = sw_build_pkg::ereq_t,
-    parameter type ersp_t = sw_build_pkg::ersp_t,
+    parameter type unload_t = sw_build_pkg::unload_t,
+    parameter type reply_t = sw_build_pkg::reply_t,
     parameter type bank_t = sw_build_pkg::bank_t,
     parameter type nmap_t = sw_build_pkg::nmap_t,
     parameter type core_req_t = sw_build_pkg::core_req_t,
@@ -19,13 +19,12 @@ module sw_node #(
     input  logic            clk,
     input  logic            rst_n,
     input  cmd_t            cmd,
-    input  ereq_t           ereq,
     input  bank_t     [1:0] bank,
     input  nmap_t     [1:0] nmap,
     output core_req_t       core_req,
     input  core_rsp_t       core_rsp,
     output nstat_t          stat,
-    output ersp_t           ersp,
+    output reply_t          reply,
     input  cfg_req_t        cfg_req,
     output cfg_rsp_t        cfg_rsp,
     input  logic            any_in_use,
@@ -48,7 +47,7 @@ module sw_node #(
   localparam int unsigned BLOCKS = (SLOT_W + LANES - 1) / LANES;
   localparam int unsigned POS_W = PLEN_W + 3;
   localparam int unsigned BLOCK_W = POS_W - LANE_W;
-  localparam int unsigned PSN_W = SW_PSN_W;
+  localparam int unsigned ENTRY_W = $clog2(SW_WINDOW);
   localparam int unsigned LEN_W = SW_CHAINLEN_W;
   localparam int unsigned PAT_W = SW_PATLEN_W;
   localparam int unsigned TIMEOUT = CFG.ack_timeout;
@@ -186,7 +185,7 @@ module sw_node #(
   logic              s1_commit;
   logic              s1_invalidate;
   logic              s1_capture;
-  logic              s1_skip;
+  logic              s1_bank;
   logic              s1_compare;
   logic [CHAINS-1:0] s1_chains;
   logic [ LANES-1:0] s1_data;
@@ -199,8 +198,7 @@ module sw_node #(
   logic [BLOCKS-1:0] s1_select_next_high;
   logic [ PAT_W-1:0] s1_index;
   logic [ PAT_W-1:0] s1_remain;
-  logic [ PSN_W-1:0] s1_psn;
-  logic [ PSN_W-1:0] s1_skip_count;
+  logic [ENTRY_W-1:0] s1_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,7 +212,6 @@ module sw_node #(
       s1_commit        <= 1'b0;
       s1_invalidate    <= 1'b0;
       s1_capture       <= 1'b0;
-      s1_skip          <= 1'b0;
     end else begin
       s1_frame         <= cmd.frame;
       s1_beats         <= enabled && (cmd.nbeats != 2'd0);
@@ -226,11 +223,11 @@ module sw_node #(
       s1_commit        <= cmd.commit;
       s1_invalidate    <= cmd.invalidate;
       s1_capture       <= cmd.capture;
-      s1_skip          <= cmd.skip && (cmd.skip_count != '0);
     end
   end
 
   always_ff @(posedge clk) begin
+    s1_bank        <= frame_bank;
     s1_compare     <= map_compare[frame_bank];
     s1_chains      <= map_chains[frame_bank];
     s1_data        <= cmd.data;
@@ -239,8 +236,7 @@ module sw_node #(
     s1_rotate_next <= origin_next[LANE_W-1:0];
     s1_index       <= index_use;
     s1_remain      <= remain_use;
-    s1_psn         <= cmd.psn;
-    s1_skip_count  <= cmd.skip_count;
+    s1_entry       <= cmd.psn[ENTRY_W-1:0];
     for (int unsigned b = 0; b < BLOCKS; b++) begin
       s1_select_this_low[b]  <= (block_this == BLOCK_W'(b));
       s1_select_this_high[b] <= (block_this + 1'b1 == BLOCK_W'(b));
@@ -346,13 +342,12 @@ module sw_node #(
   logic              s2_commit;
   logic              s2_invalidate;
   logic              s2_capture;
-  logic              s2_skip;
+  logic              s2_bank;
   logic [CHAINS-1:0] s2_expected;
   logic [CHAINS-1:0] s2_mask;
   logic [CHAINS-1:0] s2_resp_enable;
   logic [ PAT_W-1:0] s2_index;
-  logic [ PSN_W-1:0] s2_psn;
-  logic [ PSN_W-1:0] s2_skip_count;
+  logic [ENTRY_W-1:0] s2_entry;
 
   logic              s3_shift;
   logic              s3_enabled;
@@ -361,14 +356,13 @@ module sw_node #(
   logic              s3_commit;
   logic              s3_invalidate;
   logic              s3_capture;
-  logic              s3_skip;
+  logic              s3_bank;
   logic [CHAINS-1:0] s3_expected;
   logic [CHAINS-1:0] s3_mask;
   logic [CHAINS-1:0] s3_resp_enable;
   logic [CHAINS-1:0] s3_scan_out;
   logic [ PAT_W-1:0] s3_index;
-  logic [ PSN_W-1:0] s3_psn;
-  logic [ PSN_W-1:0] s3_skip_count;
+  logic [ENTRY_W-1:0] s3_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,7 +373,6 @@ module sw_node #(
       s2_commit        <= 1'b0;
       s2_invalidate    <= 1'b0;
       s2_capture       <= 1'b0;
-      s2_skip          <= 1'b0;
       s3_shift         <= 1'b0;
       s3_enabled       <= 1'b0;
       s3_pattern_start <= 1'b0;
@@ -387,7 +380,6 @@ module sw_node #(
       s3_commit        <= 1'b0;
       s3_invalidate    <= 1'b0;
       s3_capture       <= 1'b0;
-      s3_skip          <= 1'b0;
     end else begin
       s2_shift         <= s1_shift;
       s2_enabled       <= s1_enabled;
@@ -396,7 +388,6 @@ module sw_node #(
       s2_commit        <= s1_commit;
       s2_invalidate    <= s1_invalidate;
       s2_capture       <= s1_capture;
-      s2_skip          <= s1_skip;
       s3_shift         <= s2_shift;
       s3_enabled       <= s2_enabled;
       s3_pattern_start <= s2_pattern_start;
@@ -404,7 +395,6 @@ module sw_node #(
       s3_commit        <= s2_commit;
       s3_invalidate    <= s2_invalidate;
       s3_capture       <= s2_capture;
-      s3_skip          <= s2_skip;
     end
   end
 
@@ -415,15 +405,15 @@ module sw_node #(
     s2_mask        <= mask & s1_chains;
     s2_resp_enable <= resp_enable;
     s2_index       <= s1_index;
-    s2_psn         <= s1_psn;
-    s2_skip_count  <= s1_skip_count;
+    s2_entry       <= s1_entry;
+    s2_bank        <= s1_bank;
     s3_expected    <= s2_expected;
     s3_mask        <= s2_mask;
     s3_resp_enable <= s2_resp_enable;
     s3_scan_out    <= core_rsp.scan_out;
     s3_index       <= s2_index;
-    s3_psn         <= s2_psn;
-    s3_skip_count  <= s2_skip_count;
+    s3_entry       <= s2_entry;
+    s3_bank        <= s2_bank;
   end
 
   // --------------------------------------------------------------------------
@@ -471,30 +461,29 @@ module sw_node #(
   );
 
   // --------------------------------------------------------------------------
-  // Response entries and egress replies
+  // Response window and unload replies
   // --------------------------------------------------------------------------
 
   sw_node_resp #(
-      .CFG   (CFG),
-      .ereq_t(ereq_t),
-      .ersp_t(ersp_t)
+      .CFG     (CFG),
+      .unload_t(unload_t),
+      .reply_t (reply_t)
   ) u_resp (
       .clk         (clk),
       .rst_n       (rst_n),
       .write       (s3_shift),
-      .psn         (s3_psn),
+      .entry       (s3_entry),
+      .bank        (s3_bank),
       .resp        (resp),
       .fail        (fail),
-      .skip        (s3_skip),
-      .skip_count  (s3_skip_count),
-      .ereq        (ereq),
+      .unload      (cmd.unload),
       .map_enable  (map_enable),
       .map_compare (map_compare),
       .map_offset  (map_offset),
       .map_end     (map_end),
       .map_next    (map_next),
       .map_next_end(map_next_end),
-      .ersp        (ersp)
+      .reply       (reply)
   );
 
   // --------------------------------------------------------------------------
@@ -644,9 +633,11 @@ module sw_node #(
   a_capture_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd.capture |-> capture_state == CAPTURE_IDLE);
-  a_no_command_in_window :
+  // Unload-only commands continue through the window
+  a_no_shift_part_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      capture_state inside {CAPTURE_REQUEST, CAPTURE_RELEASE} |-> cmd == '0);
+      capture_state inside {CAPTURE_REQUEST, CAPTURE_RELEASE} |->
+      !cmd.frame && cmd.nbeats == 2'd0 && !cmd.verdict && !cmd.invalidate && !cmd.capture);
   a_end_needs_beats :
   assert property (@(posedge clk) disable iff (!rst_n) cmd.ends |-> cmd.nbeats != 2'd0);
   a_beats_in_range :

@@ -1,44 +1,66 @@
 // ============================================================================
-// sw_node_resp.sv : node response entries and egress replies
+// sw_node_resp.sv : node response window and unload replies
 // ============================================================================
 
 module sw_node_resp #(
     parameter sw_pkg::sw_cfg_t CFG = sw_build_pkg::SW_CFG,
-    parameter type ereq_t = sw_build_pkg::ereq_t,
-    parameter type ersp_t = sw_build_pkg::ersp_t,
+    parameter type unload_t = sw_build_pkg::unload_t,
+    parameter type reply_t = sw_build_pkg::reply_t,
     localparam int unsigned CHAINS = CFG.max_chains,
     localparam int unsigned PHASE_W = $clog2(CFG.packet_max),
     localparam int unsigned PLEN_W = PHASE_W + 1,
-    localparam int unsigned PSN_W = sw_pkg::SW_PSN_W
+    localparam int unsigned ENTRY_W = $clog2(sw_pkg::SW_WINDOW)
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            write,
-    input  logic  [ PSN_W-1:0]              psn,
-    input  logic  [CHAINS-1:0]              resp,
-    input  logic  [CHAINS-1:0]              fail,
-    input  logic                            skip,
-    input  logic  [ PSN_W-1:0]              skip_count,
-    input  ereq_t                           ereq,
-    input  logic  [       1:0]              map_enable,
-    input  logic  [       1:0]              map_compare,
-    input  logic  [       1:0][PHASE_W-1:0] map_offset,
-    input  logic  [       1:0][   PLEN_W:0] map_end,
-    input  logic  [       1:0][   PLEN_W:0] map_next,
-    input  logic  [       1:0][ PLEN_W+1:0] map_next_end,
-    output ersp_t                           ersp
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               write,
+    input  logic    [ENTRY_W-1:0]              entry,
+    input  logic                               bank,
+    input  logic    [CHAINS-1:0]               resp,
+    input  logic    [CHAINS-1:0]               fail,
+    input  unload_t [       1:0]               unload,
+    input  logic    [       1:0]               map_enable,
+    input  logic    [       1:0]               map_compare,
+    input  logic    [       1:0][PHASE_W-1:0]  map_offset,
+    input  logic    [       1:0][   PLEN_W:0]  map_end,
+    input  logic    [       1:0][   PLEN_W:0]  map_next,
+    input  logic    [       1:0][ PLEN_W+1:0]  map_next_end,
+    output reply_t                             reply
 );
+
+  import sw_pkg::*;
 
   localparam int unsigned W = CFG.bus_width;
   localparam int unsigned SLOT_W = 3 * CHAINS;
   localparam int unsigned POS_W = PLEN_W + 3;
-  localparam int unsigned ENTRIES = CFG.resp_depth;
-  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
+  localparam int unsigned ENTRIES = SW_WINDOW;
   localparam int unsigned BOUND_W = $clog2(W) + 1;
   localparam int unsigned EXTRACT_W = SLOT_W + W;
   localparam int unsigned EXTRACT_SH_W = $clog2(EXTRACT_W);
 
+  // The window is read L_C cycles after the unload arrives, so that an unload
+  // in the command of its own shift sees the entry that shift writes.
+  localparam int unsigned READ_STAGE = SW_NODE_CMD_LAT;
+
   typedef logic signed [POS_W-1:0] pos_t;
+
+  // One packet of an unload beat, resolved against the node's map
+  typedef struct packed {
+    logic [ENTRY_W-1:0]      entry;
+    logic                    shifted;
+    logic [BOUND_W-1:0]      low;
+    logic [BOUND_W-1:0]      high;
+    logic [EXTRACT_SH_W-1:0] shift;
+  } part_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  bank;
+    logic  compare;
+    logic  done;
+    part_t this_part;
+    part_t next_part;
+  } lookup_t;
 
   // Lane bound of the W-lane reply window, limited to 0..W
   function automatic logic [BOUND_W-1:0] lane_bound(input pos_t value);
@@ -47,7 +69,15 @@ module sw_node_resp #(
     return BOUND_W'(value);
   endfunction
 
-  // Packed slot image of one response entry
+  // Bit of the packed slot image at the lowest reply lane, offset by W
+  function automatic logic [EXTRACT_SH_W-1:0] extract_shift(input pos_t origin);
+    pos_t position;
+    position = origin + pos_t'(W);
+    if (position < 0 || position >= pos_t'(EXTRACT_W)) return '0;
+    return EXTRACT_SH_W'(position);
+  endfunction
+
+  // Packed slot image of one window entry
   function automatic logic [SLOT_W-1:0] slot_image(
       input logic [CHAINS-1:0] resp_bits, input logic [CHAINS-1:0] fail_bits, input logic compare);
     logic [SLOT_W-1:0] image;
@@ -63,39 +93,43 @@ module sw_node_resp #(
     return image;
   endfunction
 
+  // Reply lanes of one packet: owned lanes, and the image on them when shifted
+  function automatic logic [W-1:0] owned_lanes(input logic [BOUND_W-1:0] low,
+                                               input logic [BOUND_W-1:0] high);
+    logic [W-1:0] lanes;
+    for (int unsigned j = 0; j < W; j++) begin
+      lanes[j] = (BOUND_W'(j) >= low) && (BOUND_W'(j) < high);
+    end
+    return lanes;
+  endfunction
+
   // --------------------------------------------------------------------------
-  // Response entries
+  // Window entries
   // --------------------------------------------------------------------------
 
   logic [ENTRIES-1:0]             entry_valid;
-  logic [ENTRIES-1:0][ PSN_W-1:0] entry_tag;
+  logic [ENTRIES-1:0]             entry_bank;
   logic [ENTRIES-1:0][CHAINS-1:0] entry_resp;
   logic [ENTRIES-1:0][CHAINS-1:0] entry_fail;
-  logic [ENTRY_W-1:0]             write_entry;
+  logic [ENTRIES-1:0]             entry_freed;
+  logic [ ENTRY_W-1:0]            write_entry;
 
-  assign write_entry = psn[ENTRY_W-1:0];
+  assign write_entry = entry;
 
-  // A skip empties entries by tag range rather than by index, so an entry of
-  // an older PSN that the egress has not read yet is left alone.
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
-    logic             written;
-    logic [PSN_W-1:0] tag_now;
-    logic [PSN_W-1:0] skip_distance;
-    logic             skipped;
+    logic written;
 
     assign written = write && (write_entry == ENTRY_W'(e));
-    assign tag_now = written ? psn : entry_tag[e];
-    assign skip_distance = tag_now - psn;
-    assign skipped = skip && (skip_distance < skip_count);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) entry_valid[e] <= 1'b0;
-      else entry_valid[e] <= (written || entry_valid[e]) && !skipped;
+      else if (written) entry_valid[e] <= 1'b1;
+      else if (entry_freed[e]) entry_valid[e] <= 1'b0;
     end
 
     always_ff @(posedge clk) begin
       if (written) begin
-        entry_tag[e]  <= psn;
+        entry_bank[e] <= bank;
         entry_resp[e] <= resp;
         entry_fail[e] <= fail;
       end
@@ -103,119 +137,137 @@ module sw_node_resp #(
   end
 
   // --------------------------------------------------------------------------
-  // Egress request (stage 0)
+  // Unload lookup (stage 0)
   // --------------------------------------------------------------------------
 
-  logic                    request_bank;
-  logic                    request_own;
-  logic                    request_carry;
-  pos_t                    request_origin_this;
-  pos_t                    request_origin_next;
-  pos_t                    request_extract_this;
-  logic                    extract_range_this;
-  pos_t                    request_extract_next;
-  logic                    extract_range_next;
+  lookup_t [1:0] lookup;
 
-  logic                    read_compare;
-  logic [     ENTRY_W-1:0] read_entry_this;
-  logic [     ENTRY_W-1:0] read_entry_next;
-  logic [       PSN_W-1:0] read_tag_this;
-  logic [       PSN_W-1:0] read_tag_next;
-  logic [     BOUND_W-1:0] read_low_this;
-  logic [     BOUND_W-1:0] read_high_this;
-  logic [     BOUND_W-1:0] read_low_next;
-  logic [     BOUND_W-1:0] read_high_next;
-  logic [EXTRACT_SH_W-1:0] read_shift_this;
-  logic [EXTRACT_SH_W-1:0] read_shift_next;
+  for (genvar u = 0; u < 2; u++) begin : g_lookup
+    logic own_this;
+    logic own_next;
+    pos_t origin_this;
+    pos_t origin_next;
 
-  assign request_bank = ereq.bank;
-  assign request_own = ereq.valid && map_enable[request_bank];
-  assign request_carry = request_own && ereq.has_next;
-  assign request_origin_this = pos_t'(ereq.phase) - pos_t'(map_offset[request_bank]);
-  assign request_origin_next = pos_t'(ereq.phase) - pos_t'(map_next[request_bank]);
-  assign request_extract_this = request_origin_this + pos_t'(W);
-  assign extract_range_this = (request_extract_this >= 0) &&
-      (request_extract_this < pos_t'(EXTRACT_W));
-  assign request_extract_next = request_origin_next + pos_t'(W);
-  assign extract_range_next = (request_extract_next >= 0) &&
-      (request_extract_next < pos_t'(EXTRACT_W));
+    assign own_this = unload[u].valid && map_enable[unload[u].bank];
+    assign own_next = own_this && unload[u].has_next;
+    assign origin_this = pos_t'(unload[u].phase) - pos_t'(map_offset[unload[u].bank]);
+    assign origin_next = pos_t'(unload[u].phase) - pos_t'(map_next[unload[u].bank]);
+
+    always_comb begin
+      lookup[u]                   = '0;
+      lookup[u].valid             = unload[u].valid;
+      lookup[u].bank              = unload[u].bank;
+      lookup[u].compare           = map_compare[unload[u].bank];
+      lookup[u].done              = unload[u].valid && unload[u].done && unload[u].shifted[0];
+      lookup[u].this_part.entry   = unload[u].psn[ENTRY_W-1:0];
+      lookup[u].this_part.shifted = unload[u].shifted[0];
+      lookup[u].this_part.low     = lane_bound(
+          pos_t'(map_offset[unload[u].bank]) - pos_t'(unload[u].phase)
+      );
+      lookup[u].this_part.high    = own_this ? lane_bound(
+          pos_t'(map_end[unload[u].bank]) - pos_t'(unload[u].phase)
+      ) : '0;
+      lookup[u].this_part.shift   = extract_shift(origin_this);
+      lookup[u].next_part.entry   = ENTRY_W'(unload[u].psn + 1'b1);
+      lookup[u].next_part.shifted = unload[u].shifted[1];
+      lookup[u].next_part.low     = lane_bound(
+          pos_t'(map_next[unload[u].bank]) - pos_t'(unload[u].phase)
+      );
+      lookup[u].next_part.high    = own_next ? lane_bound(
+          pos_t'(map_next_end[unload[u].bank]) - pos_t'(unload[u].phase)
+      ) : '0;
+      lookup[u].next_part.shift   = extract_shift(origin_next);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Delay to the window read (stages 1 to L_C)
+  // --------------------------------------------------------------------------
+
+  lookup_t [READ_STAGE:1][1:0] stage;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_low_this  <= '0;
-      read_high_this <= '0;
-      read_low_next  <= '0;
-      read_high_next <= '0;
+      stage <= '0;
     end else begin
-      read_low_this <= lane_bound(pos_t'(map_offset[request_bank]) - pos_t'(ereq.phase));
-      read_high_this <= request_own ? lane_bound(
-          pos_t'(map_end[request_bank]) - pos_t'(ereq.phase)
-      ) : '0;
-      read_low_next <= lane_bound(pos_t'(map_next[request_bank]) - pos_t'(ereq.phase));
-      read_high_next <= request_carry ? lane_bound(
-          pos_t'(map_next_end[request_bank]) - pos_t'(ereq.phase)
-      ) : '0;
+      stage[1] <= lookup;
+      for (int unsigned s = 2; s <= READ_STAGE; s++) stage[s] <= stage[s-1];
     end
   end
 
-  always_ff @(posedge clk) begin
-    read_compare <= map_compare[request_bank];
-    read_entry_this <= ereq.psn[ENTRY_W-1:0];
-    read_entry_next <= ENTRY_W'(ereq.psn + 1'b1);
-    read_tag_this <= ereq.psn;
-    read_tag_next <= ereq.psn + 1'b1;
-    read_shift_this <= extract_range_this ? EXTRACT_SH_W'(request_extract_this) : '0;
-    read_shift_next <= extract_range_next ? EXTRACT_SH_W'(request_extract_next) : '0;
-  end
-
   // --------------------------------------------------------------------------
-  // Egress reply (stage 1)
+  // Window read and release (stage L_C)
   // --------------------------------------------------------------------------
 
-  logic              hit_this;
-  logic              hit_next;
-  logic [SLOT_W-1:0] image_this;
-  logic [SLOT_W-1:0] image_next;
-  logic [     W-1:0] own_this;
-  logic [     W-1:0] own_next;
-  logic [     W-1:0] data_this;
-  logic [     W-1:0] data_next;
+  lookup_t [1:0] at_read;
 
-  assign hit_this = entry_valid[read_entry_this] && (entry_tag[read_entry_this] == read_tag_this);
-  assign hit_next = entry_valid[read_entry_next] && (entry_tag[read_entry_next] == read_tag_next);
-  assign image_this = slot_image(
-      entry_resp[read_entry_this], entry_fail[read_entry_this], read_compare
-  );
-  assign image_next = slot_image(
-      entry_resp[read_entry_next], entry_fail[read_entry_next], read_compare
-  );
-  assign data_this = W'({image_this, {W{1'b0}}} >> read_shift_this);
-  assign data_next = W'({image_next, {W{1'b0}}} >> read_shift_next);
+  assign at_read = stage[READ_STAGE];
 
+  // A done beat frees its entry as it is read, so a later shift may refill it
   always_comb begin
-    for (int unsigned j = 0; j < W; j++) begin
-      own_this[j] = (BOUND_W'(j) >= read_low_this) && (BOUND_W'(j) < read_high_this);
-      own_next[j] = (BOUND_W'(j) >= read_low_next) && (BOUND_W'(j) < read_high_next);
+    entry_freed = '0;
+    for (int unsigned u = 0; u < 2; u++) begin
+      if (at_read[u].done) entry_freed[at_read[u].this_part.entry] = 1'b1;
     end
   end
 
-  logic [W-1:0] reply_data;
-  logic [W-1:0] reply_own;
+  // Extract at the read, so that only W lanes per packet are registered
+  logic [1:0][W-1:0] read_data;
+  logic [1:0][W-1:0] read_own;
+
+  for (genvar u = 0; u < 2; u++) begin : g_extract
+    part_t             part_this;
+    part_t             part_next;
+    logic [SLOT_W-1:0] image_this;
+    logic [SLOT_W-1:0] image_next;
+    logic [     W-1:0] own_this;
+    logic [     W-1:0] own_next;
+    logic [     W-1:0] data_this;
+    logic [     W-1:0] data_next;
+
+    assign part_this = at_read[u].this_part;
+    assign part_next = at_read[u].next_part;
+    assign image_this = part_this.shifted ? slot_image(
+        entry_resp[part_this.entry], entry_fail[part_this.entry], at_read[u].compare
+    ) : '0;
+    assign image_next = part_next.shifted ? slot_image(
+        entry_resp[part_next.entry], entry_fail[part_next.entry], at_read[u].compare
+    ) : '0;
+    assign own_this = owned_lanes(part_this.low, part_this.high);
+    assign own_next = owned_lanes(part_next.low, part_next.high);
+    assign data_this = W'({image_this, {W{1'b0}}} >> part_this.shift);
+    assign data_next = W'({image_next, {W{1'b0}}} >> part_next.shift);
+    assign read_data[u] = (own_this & data_this) | (own_next & data_next);
+    assign read_own[u] = own_this | own_next;
+  end
+
+  // --------------------------------------------------------------------------
+  // Reply registers (stages L_C + 1 and L_U)
+  // --------------------------------------------------------------------------
+
+  logic [1:0][W-1:0] held_data;
+  logic [1:0][W-1:0] held_own;
+  logic [1:0][W-1:0] reply_data;
+  logic [1:0][W-1:0] reply_own;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      held_data  <= '0;
+      held_own   <= '0;
       reply_data <= '0;
       reply_own  <= '0;
     end else begin
-      reply_data <= (own_this & data_this & {W{hit_this}}) | (own_next & data_next & {W{hit_next}});
-      reply_own <= own_this | own_next;
+      held_data  <= read_data;
+      held_own   <= read_own;
+      reply_data <= held_data;
+      reply_own  <= held_own;
     end
   end
 
   always_comb begin
-    ersp      = '0;
-    ersp.data = reply_data;
-    ersp.own  = reply_own;
+    reply      = '0;
+    reply.data = reply_data;
+    reply.own  = reply_own;
   end
 
   // --------------------------------------------------------------------------
@@ -223,14 +275,38 @@ module sw_node_resp #(
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  a_no_reply_without_request :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(ereq.valid, 2) |-> ersp == '0);
-  a_disjoint_reply_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) (own_this & own_next) == '0);
+  // Reply exactly L_U cycles after its unload
+  a_reply_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(unload[0].valid, SW_NODE_UNL_LAT) && !$past(unload[1].valid, SW_NODE_UNL_LAT)
+      |-> reply == '0);
+  initial begin
+    a_reply_stages : assert (SW_NODE_UNL_LAT == READ_STAGE + 2);
+  end
+  a_unload_order :
+  assert property (@(posedge clk) disable iff (!rst_n) unload[1].valid |-> unload[0].valid);
+  a_disjoint_parts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (g_extract[0].own_this & g_extract[0].own_next) == '0 &&
+      (g_extract[1].own_this & g_extract[1].own_next) == '0);
   a_reply_inside_own :
-  assert property (@(posedge clk) disable iff (!rst_n) (reply_data & ~reply_own) == '0);
-  a_skip_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) skip |-> skip_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (reply.data & ~reply.own) == '0);
+  a_write_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write |-> !entry_valid[write_entry] || entry_freed[write_entry]);
+
+  for (genvar u = 0; u < 2; u++) begin : g_check
+    a_shifted_entry_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        at_read[u].valid && at_read[u].this_part.shifted && at_read[u].this_part.high != '0 |->
+        entry_valid[at_read[u].this_part.entry] &&
+        entry_bank[at_read[u].this_part.entry] == at_read[u].bank);
+    a_shifted_next_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        at_read[u].valid && at_read[u].next_part.shifted && at_read[u].next_part.high != '0 |->
+        entry_valid[at_read[u].next_part.entry] &&
+        entry_bank[at_read[u].next_part.entry] == at_read[u].bank);
+  end
 `endif
 
 endmodule

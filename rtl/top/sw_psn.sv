@@ -23,8 +23,10 @@ module sw_psn #(
     parameter type ebeat_t = sw_build_pkg::ebeat_t,
     parameter type cmd_t = sw_build_pkg::cmd_t,
     parameter type nstat_t = sw_build_pkg::nstat_t,
-    parameter type ereq_t = sw_build_pkg::ereq_t,
-    parameter type ersp_t = sw_build_pkg::ersp_t
+    parameter type unload_t = sw_build_pkg::unload_t,
+    parameter type reply_t = sw_build_pkg::reply_t,
+    parameter type eunload_t = sw_build_pkg::eunload_t,
+    parameter type ecredit_t = sw_build_pkg::ecredit_t
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -59,7 +61,7 @@ module sw_psn #(
   localparam int unsigned W = CFG.bus_width;
   localparam int unsigned NODES = CFG.num_nodes;
   localparam int unsigned LEVELS = CFG.tree_levels;
-  localparam int unsigned ERSP_W = $bits(ersp_t);
+  localparam int unsigned REPLY_W = $bits(reply_t);
   localparam int unsigned NSTAT_W = $bits(nstat_t);
   localparam int unsigned CFGRSP_W = $bits(cfg_rsp_t);
   localparam int unsigned GROUPS = CFG.num_groups;
@@ -120,15 +122,13 @@ module sw_psn #(
   ebeat_t                               ebeat;
   cmd_t                                 cmd_root;
   cmd_t       [   NODES-1:0]            cmd_leaf;
-  ereq_t                                ereq_root;
-  ereq_t      [   NODES-1:0]            ereq_leaf;
-  ersp_t      [   NODES-1:0]            ersp_leaf;
-  ersp_t                                ersp_root;
+  reply_t     [   NODES-1:0]            reply_leaf;
+  reply_t                               reply_root;
   nstat_t     [   NODES-1:0]            nstat_leaf;
   nstat_t                               nstat_root;
 
-  logic       [SW_PSN_W-1:0]            resolved_psn;
-  logic       [SW_PSN_W-1:0]            egress_psn;
+  eunload_t                             eunload;
+  ecredit_t                             ecredit;
   logic                                 rec_valid;
   sw_record_t                           rec;
 
@@ -301,8 +301,8 @@ module sw_psn #(
       .cmd           (cmd_root),
       .stat          (nstat_root),
       .ebeat         (ebeat),
-      .resolved_psn  (resolved_psn),
-      .egress_psn    (egress_psn),
+      .eunload       (eunload),
+      .ecredit       (ecredit),
       .rec_valid     (rec_valid),
       .rec           (rec),
       .in_use        (seq_in_use),
@@ -312,20 +312,20 @@ module sw_psn #(
   );
 
   sw_egress #(
-      .CFG    (CFG),
-      .ebeat_t(ebeat_t),
-      .ereq_t (ereq_t),
-      .ersp_t (ersp_t)
+      .CFG      (CFG),
+      .ebeat_t  (ebeat_t),
+      .eunload_t(eunload_t),
+      .ecredit_t(ecredit_t),
+      .reply_t  (reply_t)
   ) u_egress (
       .clk         (clk),
       .rst_n       (rst_n),
       .in          (ebeat),
-      .resolved_psn(resolved_psn),
-      .egress_psn  (egress_psn),
+      .unload      (eunload),
+      .reply       (reply_root),
+      .credit      (ecredit),
       .rec_valid   (rec_valid),
       .rec         (rec),
-      .ereq        (ereq_root),
-      .ersp        (ersp_root),
       .out_valid   (pkt_out_valid),
       .out_data    (pkt_out_data),
       .in_use      (egress_in_use),
@@ -349,17 +349,6 @@ module sw_psn #(
   );
 
   sw_tree_fanout #(
-      .T     (ereq_t),
-      .LEVELS(LEVELS),
-      .LEAVES(NODES)
-  ) u_ereq_tree (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .root (ereq_root),
-      .leaf (ereq_leaf)
-  );
-
-  sw_tree_fanout #(
       .T     (cfg_req_t),
       .LEVELS(LEVELS),
       .LEAVES(NODES)
@@ -371,14 +360,14 @@ module sw_psn #(
   );
 
   sw_tree_merge #(
-      .WIDTH (ERSP_W),
+      .WIDTH (REPLY_W),
       .LEVELS(LEVELS),
       .LEAVES(NODES)
-  ) u_ersp_tree (
+  ) u_reply_tree (
       .clk  (clk),
       .rst_n(rst_n),
-      .leaf (ersp_leaf),
-      .root (ersp_root)
+      .leaf (reply_leaf),
+      .root (reply_root)
   );
 
   sw_tree_merge #(
@@ -413,8 +402,8 @@ module sw_psn #(
         .INDEX     (n),
         .cmd_t     (cmd_t),
         .nstat_t   (nstat_t),
-        .ereq_t    (ereq_t),
-        .ersp_t    (ersp_t),
+        .unload_t  (unload_t),
+        .reply_t   (reply_t),
         .bank_t    (bank_t),
         .nmap_t    (nmap_t),
         .core_req_t(core_req_t),
@@ -425,13 +414,12 @@ module sw_psn #(
         .clk           (clk),
         .rst_n         (rst_n),
         .cmd           (cmd_leaf[n]),
-        .ereq          (ereq_leaf[n]),
         .bank          (bank),
         .nmap          ({nmap[1][n], nmap[0][n]}),
         .core_req      (core_req[n]),
         .core_rsp      (core_rsp[n]),
         .stat          (nstat_leaf[n]),
-        .ersp          (ersp_leaf[n]),
+        .reply         (reply_leaf[n]),
         .cfg_req       (node_cfg_req[n]),
         .cfg_rsp       (node_cfg_rsp_leaf[n]),
         .any_in_use    (|in_use),

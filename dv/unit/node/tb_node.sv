@@ -31,13 +31,12 @@ module tb_node;
       .clk           (clk),
       .rst_n         (vif.rst_n),
       .cmd           (vif.cmd),
-      .ereq          (vif.ereq),
       .bank          (vif.bank),
       .nmap          (vif.nmap),
       .core_req      (vif.core_req),
       .core_rsp      (vif.core_rsp),
       .stat          (vif.stat),
-      .ersp          (vif.ersp),
+      .reply         (vif.reply),
       .cfg_req       (vif.cfg_req),
       .cfg_rsp       (vif.cfg_rsp),
       .any_in_use    (vif.any_in_use),
@@ -366,7 +365,8 @@ module tb_node;
   endtask
 
   // PSN runs on by 2^16 - 8 packets, as it would over frames in a bank that
-  // leaves this node out, so skipped PSNs meet live entries with equal tags.
+  // leaves this node out, so skipped packets reuse window entries of the same
+  // index after the wrap.
   task automatic test_skip_after_wrap();
     env.begin_test("skipped entries after PSN wrap");
     env.set_bank(0, 2 * W, 8);

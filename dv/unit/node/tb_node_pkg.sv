@@ -17,7 +17,8 @@ package tb_node_pkg;
   localparam int unsigned T_TO = SW_CFG.ack_timeout;
   localparam int unsigned P_MAX = SW_CFG.packet_max;
   localparam int unsigned CMD_LAT = SW_NODE_CMD_LAT;
-  localparam int unsigned RSP_LAT = SW_NODE_RSP_LAT;
+  localparam int unsigned UNL_LAT = SW_NODE_UNL_LAT;
+  localparam int unsigned WINDOW = SW_WINDOW;
   localparam int unsigned VRD_LAT = SW_NODE_VRD_LAT;
   localparam int unsigned NEVER = 1000;
 
@@ -49,6 +50,7 @@ package tb_node_pkg;
     int psn;
     bit has_next;
     int psn_last;
+    bit done;
   } beat_t;
 
   typedef struct {
@@ -67,11 +69,12 @@ package tb_node_pkg;
     bit   cap_timeout;
   } record_t;
 
+  // Replies are predicted when due, after the compare stage has run
   typedef struct {
-    int           due;
-    logic [W-1:0] data;
-    logic [W-1:0] own;
-  } reply_t;
+    int    due;
+    int    lanes;
+    beat_t beat[2];
+  } expect_t;
 
   // --------------------------------------------------------------------------
   // Core model
@@ -175,6 +178,7 @@ package tb_node_pkg;
     beat_t             beats                [     $];
     packet_t           packets[int];
     int                resolved[int];
+    bit                shifted[int];
     int                next_psn;
     int                block_until;
     bit                traffic;
@@ -203,7 +207,7 @@ package tb_node_pkg;
 
     // Expected outputs
     int                cmp_fail_at          [     $];
-    reply_t            replies              [     $];
+    expect_t           replies              [     $];
     int                busy_from;
     int                busy_until;
     int                timeout_set_at;
@@ -310,6 +314,7 @@ package tb_node_pkg;
       beats.delete();
       packets.delete();
       resolved.delete();
+      shifted.delete();
       len_written_at.delete();
       for (int c = 0; c < CHAINS; c++) begin
         len[c] = 0;
@@ -338,7 +343,6 @@ package tb_node_pkg;
     task automatic do_reset();
       vif.rst_n = 0;
       vif.cmd = '0;
-      vif.ereq = '0;
       vif.cfg_req = '0;
       vif.lencheck_start = 0;
       vif.lencheck_bank = 0;
@@ -419,19 +423,24 @@ package tb_node_pkg;
         stat_captures++;
       end
 
-      // Egress replies
+      // Unload replies
       reply_due = 0;
       while (replies.size() > 0 && replies[0].due == now) begin
-        reply_t reply;
+        expect_t        reply;
+        logic [2*W-1:0] data;
+        logic [2*W-1:0] own;
         reply = replies.pop_front();
-        check(vif.ersp.own === reply.own, $sformatf(
-              "ersp own %h expected %h", vif.ersp.own, reply.own));
-        check(vif.ersp.data === reply.data, $sformatf(
-              "ersp data %h expected %h", vif.ersp.data, reply.data));
+        data  = '0;
+        own   = '0;
+        for (int lane = 0; lane < reply.lanes; lane++) predict(reply.beat[lane], lane, data, own);
+        check(vif.reply.own === own, $sformatf("reply own %h expected %h", vif.reply.own, own));
+        check(vif.reply.data === data, $sformatf(
+              "reply data %h expected %h (psn %0d phase %0d next %b)", vif.reply.data, data,
+              reply.beat[0].psn, reply.beat[0].phase, reply.beat[0].has_next));
         stat_replies++;
         reply_due = 1;
       end
-      if (!reply_due) check(vif.ersp === '0, "reply without request");
+      if (!reply_due) check(vif.reply === '0, "reply without unload");
 
       // Length write pulse
       begin
@@ -505,13 +514,6 @@ package tb_node_pkg;
         end
       end
 
-      if (cmd.skip) begin
-        for (int i = 0; i < int'(cmd.skip_count); i++) begin
-          resp_store.delete(record.psn + i);
-          fail_store.delete(record.psn + i);
-        end
-      end
-
       if (cmd.verdict) begin
         if (cmd.commit && unload_valid) begin
           stat_commits++;
@@ -563,7 +565,6 @@ package tb_node_pkg;
       int now;
       now = vif.cycle;
       vif.cmd = '0;
-      vif.ereq = '0;
       vif.cfg_req = cfg_drive;
       vif.any_in_use = any_in_use;
       vif.lencheck_start = lencheck_start;
@@ -579,20 +580,28 @@ package tb_node_pkg;
         bit gate;
         item = items[0];
         gate = 1;
-        if (item.ends_psn >= 0 && beats.size() > 0 && item.ends_psn - beats[0].psn >= 8) gate = 0;
+        // Window credit: the oldest beat not yet unloaded holds its entry
+        if (item.ends_psn >= 0 && beats.size() > 0 &&
+            item.ends_psn - beats[0].psn >= int'(WINDOW))
+          gate = 0;
         if (gate) begin
           void'(items.pop_front());
           issue(item, now);
         end
       end
 
-      if (beats.size() > 0 && random(0, 99) >= request_idle_percent) begin
-        beat_t beat;
-        beat = beats[0];
-        if (resolved.exists(beat.psn_last) && resolved[beat.psn_last] + int'(CMD_LAT) <= now) begin
-          void'(beats.pop_front());
-          request(beat, now);
+      // Up to two unload beats ride in the command of this cycle
+      if (random(0, 99) >= request_idle_percent) begin
+        expect_t reply;
+        reply.due   = now + int'(UNL_LAT);
+        reply.lanes = 0;
+        while (reply.lanes < 2 && beats.size() > 0 && resolved.exists(beats[0].psn_last) &&
+               resolved[beats[0].psn_last] <= now && (reply.lanes == 0 || random(0, 1) == 1)) begin
+          reply.beat[reply.lanes] = beats.pop_front();
+          request(reply.beat[reply.lanes], reply.lanes);
+          reply.lanes++;
         end
+        if (reply.lanes > 0) replies.push_back(reply);
       end
     endfunction
 
@@ -634,7 +643,10 @@ package tb_node_pkg;
         issue_index++;
       end
 
-      if (item.ends_psn >= 0) resolved[item.ends_psn] = now;
+      if (item.ends_psn >= 0) begin
+        resolved[item.ends_psn] = now;
+        shifted[item.ends_psn]  = 1;
+      end
       for (int i = 0; i < item.resolve_count; i++) resolved[item.resolve_first+i] = now;
 
       if (cmd.capture) begin
@@ -668,18 +680,27 @@ package tb_node_pkg;
       vif.cmd = cmd;
     endfunction
 
-    function void request(beat_t beat, int now);
-      reply_t reply;
-      ereq_t ereq;
+    function void request(beat_t beat, int lane);
+      unload_t unload;
+      unload = '0;
+      unload.valid = 1'b1;
+      unload.bank = 1'(beat.bank);
+      unload.phase = PHASE_W'(beat.phase);
+      unload.psn = 16'(beat.psn);
+      unload.has_next = beat.has_next;
+      unload.shifted = {1'(shifted.exists(beat.psn + 1)), 1'(shifted.exists(beat.psn))};
+      unload.done = beat.done;
+      vif.cmd.unload[lane] = unload;
+    endfunction
+
+    function void predict(beat_t beat, int lane, ref logic [2*W-1:0] data,
+                          ref logic [2*W-1:0] own);
       int plen;
       int offset;
       int width;
       plen = int'(bank[beat.bank].plen);
       offset = int'(nmap[beat.bank].offset);
       width = slot_width(beat.bank);
-      reply.due = now + RSP_LAT;
-      reply.data = '0;
-      reply.own = '0;
       for (int j = 0; j < W; j++) begin
         int position;
         int psn;
@@ -695,17 +716,11 @@ package tb_node_pkg;
           continue;
         end
         if (!nmap[beat.bank].enable || slot_bit < 0 || slot_bit >= width) continue;
-        reply.own[j]  = 1'b1;
-        reply.data[j] = response_bit(psn, slot_bit, nmap[beat.bank].compare);
+        own[lane*W+j]  = 1'b1;
+        data[lane*W+j] = shifted.exists(psn) && response_bit(
+            psn, slot_bit, nmap[beat.bank].compare
+        );
       end
-      replies.push_back(reply);
-      ereq = '0;
-      ereq.valid = 1'b1;
-      ereq.bank = 1'(beat.bank);
-      ereq.phase = PHASE_W'(beat.phase);
-      ereq.psn = 16'(beat.psn);
-      ereq.has_next = beat.has_next;
-      vif.ereq = ereq;
     endfunction
 
     function bit response_bit(int psn, int slot_bit, bit compare);
@@ -819,6 +834,7 @@ package tb_node_pkg;
         entry.psn = base + (beat * W) / plen;
         entry.has_next = (entry.phase + W > plen) && (entry.psn + 1 < base + count);
         entry.psn_last = entry.has_next ? entry.psn + 1 : entry.psn;
+        entry.done = (entry.phase + W >= plen);
         beats.push_back(entry);
       end
 
@@ -827,9 +843,6 @@ package tb_node_pkg;
       if (sent_beats < beat_count) begin
         int skip_first;
         skip_first = base + (sent_beats * W) / plen;
-        item.cmd.skip = 1'b1;
-        item.cmd.psn = 16'(skip_first);
-        item.cmd.skip_count = 16'(base + count - skip_first);
         item.resolve_first = skip_first;
         item.resolve_count = base + count - skip_first;
         if (random(0, 1) == 1) begin
@@ -842,7 +855,7 @@ package tb_node_pkg;
       item.cmd.commit = commit;
       item.cmd.invalidate = invalidate;
       item.cmd.capture = capture;
-      if (!item.cmd.skip && sent_beats == beat_count && sent_beats > 0 && random(
+      if (item.resolve_count == 0 && sent_beats == beat_count && sent_beats > 0 && random(
               0, 2
           ) == 0 && items.size() > 0 && items[items.size()-1].cmd.verdict == 1'b0 &&
               items[items.size()-1].cmd.nbeats != 0) begin

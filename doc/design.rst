@@ -61,7 +61,7 @@ The table lists the units and their modules.
      - ``sw_psn``, ``sw_tree_fanout``, ``sw_tree_merge``
    * - Wrappers
      - ``sw_sync``, ``sw_rst_sync``, ``sw_ram_1r1w``, ``sw_ram_sp``,
-       ``sw_clk_gate``, ``sw_fifo``
+       ``sw_ram_fifo``, ``sw_clk_gate``, ``sw_fifo``
 
 Every unit takes ``CFG`` and the structs it carries as type parameters. The
 build-dependent structs are defined in ``sw_types.svh`` and selected by the
@@ -357,6 +357,11 @@ them.
      - 72 (``out_depth``), even and odd
      - Up to two finished beats per cycle
      - One per cycle by the send side
+
+Each queue is a show-ahead FIFO on the RAM wrapper (``sw_ram_fifo``) with
+three registered entries ahead of the array. An entry written while the array
+holds nothing goes straight to those registers, so a finished beat can leave
+in the cycle after it is written.
 
 The sequencer gives the number of unload beats of each command on
 ``eunload_t.count`` in the cycle the command leaves its register. The egress

@@ -635,8 +635,11 @@ frames are shifted and reported correctly once the queues have drained.
 
 The tester must leave enough idle beats after each LAST frame for the backlog
 to drain before the next capture. With P >= 3W/2 and frames of at least
-256 beats none are needed. With P < 3W/2, including P = W, the tester leaves
-T_W idle beats after every LAST frame.
+256 beats none are needed. Otherwise, that is with P < 3W/2 (including
+P = W) or with a frame shorter than 256 beats in the pattern or in the next
+one, the tester leaves T_W idle beats after every LAST frame. P is the packet
+width of the bank of the LAST frame and of every frame that follows it before
+the idle beats.
 
 9 Compare Results and Fail Log
 ==============================
@@ -718,7 +721,9 @@ entered at ``pkt_in``:
 
   D_IO = D_0 + ceil(P / W) + T_W
 
-The table gives D_0 and the bound at P_MAX.
+P is the widest packet of the frames in flight, so a beat that follows a
+frame of a wider bank waits for that bank's packets. The table gives D_0 and
+the bound at P_MAX, which holds for every mix of banks.
 
 .. list-table::
    :header-rows: 1
@@ -734,8 +739,8 @@ The table gives D_0 and the bound at P_MAX.
      - 199
 
 The T_W term is the lag that a capture window leaves until the input idles.
-With no further input, every beat already received is sent within 512
-cycles.
+With no further input and the idle-beat rule kept, every beat already
+received is sent within 512 cycles.
 
 10.2 Status header
 ------------------

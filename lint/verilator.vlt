@@ -40,6 +40,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/sw_slot_sched.sv" -match "*'wval'[29:23]"
 // verdict bits are not read.
 lint_off -rule UNUSEDSIGNAL -file "*/sw_seq_ingest.sv" -match "*'d'[1:0]"
 
+// The egress closes a frame after its last payload beat and its own CRC
+// beats, so the input end-of-frame flag is not read.
+lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'in'[*"
+
 // The shift sequencer counts the frames in flight from the same head item.
 lint_off -rule UNUSEDSIGNAL -file "*/sw_seq_issue.sv" -match "*'ctrl_head'[19]"
 
@@ -53,6 +57,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/sw_framer.sv" -match "*'trk_idle'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_shift_seq.sv" -match "*'fifo_full'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_shift_seq.sv" -match "*'fifo_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'record_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'frame_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'replay_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'out_count'"
 
 // Burst tracker occupancy and head length feed the RLAST and depth checks.
 lint_off -rule UNUSEDSIGNAL -file "*/sw_axi_rd.sv" -match "*'track_count'"

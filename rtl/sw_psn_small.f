@@ -7,6 +7,7 @@ rtl/common/sw_clk_gate.sv
 rtl/common/sw_ram_1r1w.sv
 rtl/common/sw_ram_sp.sv
 rtl/common/sw_fifo.sv
+rtl/common/sw_ram_fifo.sv
 rtl/common/sw_tree_fanout.sv
 rtl/common/sw_tree_merge.sv
 rtl/framer/sw_crc32c.sv

@@ -1,22 +1,22 @@
 // ============================================================================
-// sw_egress.sv : replay queue, response merge and status header
+// sw_egress.sv : reply merge, output queue and egress frames
 // ============================================================================
 
 module sw_egress #(
     parameter sw_pkg::sw_cfg_t CFG = sw_build_pkg::SW_CFG,
     parameter type ebeat_t = sw_build_pkg::ebeat_t,
-    parameter type ereq_t = sw_build_pkg::ereq_t,
-    parameter type ersp_t = sw_build_pkg::ersp_t
+    parameter type eunload_t = sw_build_pkg::eunload_t,
+    parameter type ecredit_t = sw_build_pkg::ecredit_t,
+    parameter type reply_t = sw_build_pkg::reply_t
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
     input  ebeat_t                                 in,
-    input  logic               [             15:0] resolved_psn,
-    output logic               [             15:0] egress_psn,
+    input  eunload_t                               unload,
+    input  reply_t                                 reply,
+    output ecredit_t                               credit,
     input  logic                                   rec_valid,
     input  sw_pkg::sw_record_t                     rec,
-    output ereq_t                                  ereq,
-    input  ersp_t                                  ersp,
     output logic                                   out_valid,
     output logic               [CFG.bus_width-1:0] out_data,
     output logic               [              1:0] in_use,
@@ -27,37 +27,32 @@ module sw_egress #(
   import sw_pkg::*;
 
   localparam int unsigned W = CFG.bus_width;
-  localparam int unsigned PHASE_W = $clog2(CFG.packet_max);
-  localparam int unsigned DEPTH = CFG.egress_depth;
-  localparam int unsigned ADDR_W = $clog2(DEPTH);
-  localparam int unsigned AHEAD = 3;
-  localparam int unsigned AHEAD_W = $clog2(AHEAD + 1);
-  localparam int unsigned REPLY_LAT = 2 * CFG.tree_levels + SW_NODE_RSP_LAT;
-  localparam int unsigned FRAMES_W = 8;
-  localparam int unsigned REC_COUNT_W = $clog2(CFG.record_depth + 1);
+  localparam int unsigned FIELD_BEATS = 32 / W;
+  localparam int unsigned FIELD_W = (FIELD_BEATS > 1) ? $clog2(FIELD_BEATS) : 1;
+  localparam int unsigned REPLY_LAT = sw_reply_lat(CFG.tree_levels);
+  localparam int unsigned REPLAY_DEPTH = CFG.egress_depth / 2;
+  localparam int unsigned OUT_DEPTH = CFG.out_depth / 2;
+  localparam int unsigned FRAMES_W = $clog2(CFG.frame_depth + 1);
 
-  // Queue entry. Sync beats carry no packet tags, so the sof beat keeps the
-  // frame's SEQ in psn_last and its PROV flag in has_next.
+  // Payload beat with the flag of its frame's last payload beat
   typedef struct packed {
-    sw_kind_e            kind;
-    logic                sof;
-    logic                eof;
-    logic                bank;
-    logic [PHASE_W-1:0]  phase;
-    logic [SW_PSN_W-1:0] psn_last;
-    logic                has_next;
-    logic                spans;
-    logic [W-1:0]        data;
-  } entry_t;
-
-  typedef struct packed {
-    logic         valid;
-    sw_kind_e     kind;
-    logic         sof;
-    logic         eof;
-    logic         bank;
+    logic         last;
     logic [W-1:0] data;
-  } stage_t;
+  } beat_t;
+
+  typedef struct packed {
+    logic [SW_SEQ_W-1:0] seq;
+    logic                prov;
+    logic                bank;
+    logic                empty;
+  } frame_t;
+
+  typedef enum logic [1:0] {
+    SEND_SYNC,
+    SEND_HEADER,
+    SEND_PAYLOAD,
+    SEND_CRC
+  } send_state_e;
 
   // Bits of a 32-bit field left after one beat. The field is widened first
   // because a 32-bit beat would otherwise shift by the full operand width.
@@ -66,99 +61,190 @@ module sw_egress #(
   endfunction
 
   // --------------------------------------------------------------------------
-  // Replay queue
+  // Frame queue
   // --------------------------------------------------------------------------
 
-  entry_t              push_entry;
-  entry_t              read_entry;
-  logic   [ADDR_W-1:0] wr_ptr;
-  logic   [ADDR_W-1:0] rd_ptr;
-  logic   [  ADDR_W:0] stored;
-  logic                ram_read;
-  logic                fetching;
+  frame_t frame_push;
+  frame_t frame_head;
+  logic   [$clog2(CFG.frame_depth + 1)-1:0] frame_count;
+  logic   frame_empty;
+  logic   frame_full;
+  logic   frame_pop;
 
   always_comb begin
-    push_entry          = '0;
-    push_entry.kind     = in.kind;
-    push_entry.sof      = in.sof;
-    push_entry.eof      = in.eof;
-    push_entry.bank     = in.bank;
-    push_entry.data     = in.data;
-    push_entry.phase    = in.phase;
-    push_entry.psn_last = in.psn_last;
-    push_entry.has_next = in.has_next;
-    push_entry.spans    = (in.psn_last != in.psn);
-    if (in.kind == SW_KIND_SYNC && in.sof) begin
-      push_entry.psn_last = SW_PSN_W'(in.seq);
-      push_entry.has_next = in.prov;
-    end
+    frame_push       = '0;
+    frame_push.seq   = in.seq;
+    frame_push.prov  = in.prov;
+    frame_push.bank  = in.bank;
+    frame_push.empty = in.empty;
   end
 
-  sw_ram_1r1w #(
-      .WIDTH($bits(entry_t)),
-      .DEPTH(DEPTH)
-  ) u_queue (
-      .clk    (clk),
-      .wr_en  (in.beat),
-      .wr_addr(wr_ptr),
-      .wr_data(push_entry),
-      .rd_en  (ram_read),
-      .rd_addr(rd_ptr),
-      .rd_data(read_entry)
+  sw_ram_fifo #(
+      .WIDTH($bits(frame_t)),
+      .DEPTH(CFG.frame_depth)
+  ) u_frames (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (in.beat && in.sof),
+      .push_data(frame_push),
+      .full     (frame_full),
+      .pop      (frame_pop),
+      .pop_data (frame_head),
+      .empty    (frame_empty),
+      .count    (frame_count)
   );
 
-  logic [AHEAD_W-1:0] ahead_count;
-  logic [  AHEAD_W:0] ahead_total;
+  // --------------------------------------------------------------------------
+  // Replay queue, even and odd banks
+  // --------------------------------------------------------------------------
 
-  assign ahead_total = {1'b0, ahead_count} + (AHEAD_W + 1)'(fetching);
+  logic           replay_wr_bank;
+  logic           replay_rd_bank;
+  logic     [1:0] replay_push;
+  logic     [1:0] replay_pop;
+  logic     [1:0] replay_full;
+  logic     [1:0] replay_empty;
+  beat_t    [1:0] replay_head;
+  logic     [1:0][$clog2(REPLAY_DEPTH + 1)-1:0] replay_count;
+  beat_t          replay_in;
 
-  // Reads depend on registered state only, which keeps the resolved compare
-  // off the RAM address path. Three prefetch entries keep one beat a cycle.
-  assign ram_read = (stored != '0) && (ahead_total < (AHEAD_W + 1)'(AHEAD));
+  assign replay_in.last = in.last_payload;
+  assign replay_in.data = in.data;
+
+  for (genvar b = 0; b < 2; b++) begin : g_replay
+    assign replay_push[b] = in.beat && (in.kind == SW_KIND_PAYLOAD) && (replay_wr_bank == 1'(b));
+
+    sw_ram_fifo #(
+        .WIDTH($bits(beat_t)),
+        .DEPTH(REPLAY_DEPTH)
+    ) u_replay (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (replay_push[b]),
+        .push_data(replay_in),
+        .full     (replay_full[b]),
+        .pop      (replay_pop[b]),
+        .pop_data (replay_head[b]),
+        .empty    (replay_empty[b]),
+        .count    (replay_count[b])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Unload count delay and merge
+  // --------------------------------------------------------------------------
+
+  logic  [REPLY_LAT:1][1:0] count_delay;
+  logic  [          1:0]    take;
+  beat_t                    ingress_first;
+  beat_t                    ingress_second;
+  beat_t [          1:0]    finished;
+  logic  [          1:0]    finished_count;
+
+  // The count leaves with the command and meets its reply REPLY_LAT later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_delay <= '0;
+    end else begin
+      count_delay[1] <= unload.count;
+      for (int s = 2; s <= REPLY_LAT; s++) count_delay[s] <= count_delay[s-1];
+    end
+  end
+
+  assign take           = count_delay[REPLY_LAT];
+  assign ingress_first  = replay_head[replay_rd_bank];
+  assign ingress_second = replay_head[!replay_rd_bank];
+
+  always_comb begin
+    replay_pop = '0;
+    if (take != 2'd0) replay_pop[replay_rd_bank] = 1'b1;
+    if (take == 2'd2) replay_pop[!replay_rd_bank] = 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr   <= '0;
-      rd_ptr   <= '0;
-      stored   <= '0;
-      fetching <= 1'b0;
+      replay_wr_bank <= 1'b0;
+      replay_rd_bank <= 1'b0;
+      finished_count <= '0;
+      finished       <= '0;
     end else begin
-      if (in.beat) wr_ptr <= wr_ptr + 1'b1;
-      if (ram_read) rd_ptr <= rd_ptr + 1'b1;
-      stored   <= stored + (ADDR_W + 1)'(in.beat) - (ADDR_W + 1)'(ram_read);
-      fetching <= ram_read;
+      if (in.beat && in.kind == SW_KIND_PAYLOAD) replay_wr_bank <= !replay_wr_bank;
+      if (take[0]) replay_rd_bank <= !replay_rd_bank;
+
+      finished_count         <= take;
+      finished[0].last       <= ingress_first.last;
+      finished[0].data       <= (reply.data[W-1:0] & reply.own[W-1:0]) |
+          (ingress_first.data & ~reply.own[W-1:0]);
+      finished[1].last       <= ingress_second.last;
+      finished[1].data       <= (reply.data[2*W-1:W] & reply.own[2*W-1:W]) |
+          (ingress_second.data & ~reply.own[2*W-1:W]);
     end
   end
 
   // --------------------------------------------------------------------------
-  // Prefetch and head
+  // Output queue, even and odd banks
   // --------------------------------------------------------------------------
 
-  entry_t                ahead         [AHEAD];
-  entry_t                head;
-  logic                  head_valid;
-  logic                  issue;
-  logic   [SW_PSN_W-1:0] resolved_gap;
-  logic                  head_resolved;
-  logic   [SW_PSN_W-1:0] head_psn;
+  logic           out_wr_bank;
+  logic           out_rd_bank;
+  logic     [1:0] out_push;
+  beat_t    [1:0] out_push_data;
+  logic     [1:0] out_pop;
+  logic     [1:0] out_full;
+  logic     [1:0] out_empty;
+  beat_t    [1:0] out_head;
+  logic     [1:0][$clog2(OUT_DEPTH + 1)-1:0] out_count;
+  beat_t          out_next;
+  logic           out_ready;
+  logic           payload_send;
 
-  assign head          = ahead[0];
-  assign head_valid    = (ahead_count != '0);
-  assign resolved_gap  = resolved_psn - head.psn_last;
-  assign head_resolved = (resolved_gap != '0) && !resolved_gap[SW_PSN_W-1];
-  assign head_psn      = head.psn_last - SW_PSN_W'(head.spans);
-  assign issue         = head_valid && ((head.kind != SW_KIND_PAYLOAD) || head_resolved);
+  always_comb begin
+    out_push = '0;
+    out_push_data = '0;
+    if (finished_count != 2'd0) begin
+      out_push[out_wr_bank] = 1'b1;
+      out_push_data[out_wr_bank] = finished[0];
+    end
+    if (finished_count == 2'd2) begin
+      out_push[!out_wr_bank] = 1'b1;
+      out_push_data[!out_wr_bank] = finished[1];
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_out
+    sw_ram_fifo #(
+        .WIDTH($bits(beat_t)),
+        .DEPTH(OUT_DEPTH)
+    ) u_out (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (out_push[b]),
+        .push_data(out_push_data[b]),
+        .full     (out_full[b]),
+        .pop      (out_pop[b]),
+        .pop_data (out_head[b]),
+        .empty    (out_empty[b]),
+        .count    (out_count[b])
+    );
+  end
+
+  assign out_next  = out_head[out_rd_bank];
+  assign out_ready = !out_empty[out_rd_bank];
+
+  always_comb begin
+    out_pop = '0;
+    out_pop[out_rd_bank] = payload_send;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ahead_count <= '0;
-      for (int i = 0; i < AHEAD; i++) ahead[i] <= '0;
+      out_wr_bank <= 1'b0;
+      out_rd_bank <= 1'b0;
+      credit      <= '0;
     end else begin
-      for (int i = 0; i < AHEAD; i++) begin
-        if (fetching && (i == int'(ahead_count) - int'(issue))) ahead[i] <= read_entry;
-        else if (issue && i < AHEAD - 1) ahead[i] <= ahead[i+1];
-      end
-      ahead_count <= ahead_count - AHEAD_W'(issue) + AHEAD_W'(fetching);
+      if (finished_count[0]) out_wr_bank <= !out_wr_bank;
+      if (payload_send) out_rd_bank <= !out_rd_bank;
+      credit.credit <= payload_send;
     end
   end
 
@@ -166,14 +252,16 @@ module sw_egress #(
   // Record queue
   // --------------------------------------------------------------------------
 
-  sw_record_t                   oldest_record;
-  logic                         record_full;
-  logic                         record_empty;
-  logic                         record_push;
-  logic                         record_pop;
-  logic       [REC_COUNT_W-1:0] record_count;
+  sw_record_t oldest_record;
+  logic       [$clog2(CFG.record_depth + 1)-1:0] record_count;
+  logic       record_full;
+  logic       record_empty;
+  logic       record_push;
+  logic       record_pop;
+  logic       rec_ovf_pulse;
 
-  assign record_push = rec_valid && !record_full;
+  // A record that meets a full queue is kept when a header takes one
+  assign record_push = rec_valid && (!record_full || record_pop);
 
   sw_fifo #(
       .T    (sw_record_t),
@@ -190,11 +278,9 @@ module sw_egress #(
       .count    (record_count)
   );
 
-  logic rec_ovf_pulse;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rec_ovf_pulse <= 1'b0;
-    else rec_ovf_pulse <= rec_valid && record_full;
+    else rec_ovf_pulse <= rec_valid && !record_push;
   end
 
   always_comb begin
@@ -203,25 +289,36 @@ module sw_egress #(
   end
 
   // --------------------------------------------------------------------------
-  // Fixed fields and status header
+  // Send side
   // --------------------------------------------------------------------------
 
-  logic       [SW_SEQ_W-1:0] frame_seq;
-  logic                      frame_prov;
-  logic                      frame_bank;
-  sw_kind_e                  last_kind;
+  send_state_e               state;
+  logic                      active;
+  logic       [ FIELD_W-1:0] field_beat;
+  logic                      field_last;
   logic       [        31:0] field_shift;
-  logic                      first_header;
+  frame_t                    frame;
   sw_status_t                status;
-  logic       [       W-1:0] issue_data;
+  logic       [        31:0] crc;
+  logic       [        31:0] crc_next;
+  logic                      send;
+  logic       [       W-1:0] send_data;
+  logic                      frame_start;
+  logic                      frame_end;
 
-  assign first_header = (head.kind == SW_KIND_HEADER) && (last_kind != SW_KIND_HEADER);
-  assign record_pop   = issue && first_header && !record_empty;
+  assign field_last   = (field_beat == FIELD_W'(FIELD_BEATS - 1));
+  assign payload_send = active && (state == SEND_PAYLOAD) && out_ready;
+  assign frame_end    = active && (state == SEND_CRC) && field_last;
+
+  // A frame starts in the cycle after the last CRC beat of the one before
+  assign frame_start  = (!active || frame_end) && !frame_empty;
+  assign frame_pop    = frame_start;
+  assign record_pop   = active && (state == SEND_HEADER) && (field_beat == '0) && !record_empty;
 
   always_comb begin
     status      = '0;
-    status.prov = frame_prov;
-    status.seq  = frame_seq;
+    status.prov = frame.prov;
+    status.seq  = frame.seq;
     if (!record_empty) begin
       status.rec_valid = 1'b1;
       status.rec_seq   = oldest_record.seq;
@@ -235,124 +332,101 @@ module sw_egress #(
   end
 
   always_comb begin
-    case (head.kind)
-      SW_KIND_SYNC:    issue_data = head.sof ? SW_SYNC_WORD[W-1:0] : field_shift[W-1:0];
-      SW_KIND_HEADER:  issue_data = first_header ? status[W-1:0] : field_shift[W-1:0];
-      SW_KIND_PAYLOAD: issue_data = head.data;
-      default:         issue_data = '0;
-    endcase
+    send      = 1'b0;
+    send_data = '0;
+    if (active) begin
+      case (state)
+        SEND_SYNC: begin
+          send      = 1'b1;
+          send_data = field_shift[W-1:0];
+        end
+        SEND_HEADER: begin
+          send      = 1'b1;
+          send_data = (field_beat == '0) ? status[W-1:0] : field_shift[W-1:0];
+        end
+        SEND_PAYLOAD: begin
+          send      = out_ready;
+          send_data = out_next.data;
+        end
+        default: begin
+          send      = 1'b1;
+          send_data = (field_beat == '0) ? ~crc[W-1:0] : field_shift[W-1:0];
+        end
+      endcase
+    end
   end
+
+  sw_crc32c #(
+      .DATA_W(W)
+  ) u_crc (
+      .crc_in (crc),
+      .data   (send_data),
+      .crc_out(crc_next)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_seq   <= '0;
-      frame_prov  <= 1'b0;
-      frame_bank  <= 1'b0;
-      last_kind   <= SW_KIND_SYNC;
+      state       <= SEND_SYNC;
+      active      <= 1'b0;
+      field_beat  <= '0;
       field_shift <= '0;
+      frame       <= '0;
+      crc         <= SW_CRC32C_INIT;
       last_record <= '0;
-    end else if (issue) begin
-      last_kind <= head.kind;
-
-      if (head.kind == SW_KIND_SYNC && head.sof) begin
-        frame_seq   <= head.psn_last[SW_SEQ_W-1:0];
-        frame_prov  <= head.has_next;
-        frame_bank  <= head.bank;
-        field_shift <= after_beat(SW_SYNC_WORD);
-      end else if (head.kind == SW_KIND_HEADER && first_header) begin
-        field_shift <= after_beat(status);
-      end else begin
-        field_shift <= after_beat(field_shift);
+    end else begin
+      if (frame_start) begin
+        active      <= 1'b1;
+        state       <= SEND_SYNC;
+        field_beat  <= '0;
+        field_shift <= SW_SYNC_WORD;
+        frame       <= frame_head;
+        crc         <= SW_CRC32C_INIT;
+      end else if (frame_end) begin
+        active <= 1'b0;
+      end else if (send) begin
+        case (state)
+          SEND_SYNC: begin
+            field_shift <= after_beat(field_shift);
+            field_beat  <= field_beat + 1'b1;
+            if (field_last) begin
+              state      <= SEND_HEADER;
+              field_beat <= '0;
+            end
+          end
+          SEND_HEADER: begin
+            field_shift <= after_beat((field_beat == '0) ? status : field_shift);
+            field_beat  <= field_beat + 1'b1;
+            crc         <= crc_next;
+            if (field_last) begin
+              state      <= frame.empty ? SEND_CRC : SEND_PAYLOAD;
+              field_beat <= '0;
+            end
+          end
+          SEND_PAYLOAD: begin
+            crc <= crc_next;
+            if (out_next.last) begin
+              state      <= SEND_CRC;
+              field_beat <= '0;
+            end
+          end
+          default: begin
+            field_shift <= after_beat((field_beat == '0) ? ~crc : field_shift);
+            field_beat  <= field_beat + 1'b1;
+          end
+        endcase
       end
 
       if (record_pop) last_record <= status & 32'h07FF_FF00;
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Requests and egress PSN
-  // --------------------------------------------------------------------------
-
-  logic [SW_PSN_W-1:0] requested_psn;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ereq          <= '0;
-      requested_psn <= '0;
-      egress_psn    <= '0;
-    end else begin
-      ereq.valid <= issue && (head.kind == SW_KIND_PAYLOAD);
-      if (issue) begin
-        ereq.bank     <= head.bank;
-        ereq.phase    <= head.phase;
-        ereq.psn      <= head_psn;
-        ereq.has_next <= head.has_next;
-      end
-
-      if (issue && head.kind == SW_KIND_PAYLOAD) requested_psn <= head.psn_last;
-
-      if (head_valid && head.kind == SW_KIND_PAYLOAD) egress_psn <= head_psn;
-      else egress_psn <= requested_psn;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Reply delay line
-  // --------------------------------------------------------------------------
-
-  stage_t stage[REPLY_LAT+1];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i <= REPLY_LAT; i++) stage[i] <= '0;
-    end else begin
-      stage[0].valid <= issue;
-      stage[0].kind  <= head.kind;
-      stage[0].sof   <= head.sof;
-      stage[0].eof   <= head.eof;
-      stage[0].bank  <= head.sof ? head.bank : frame_bank;
-      stage[0].data  <= issue_data;
-      for (int i = 1; i <= REPLY_LAT; i++) stage[i] <= stage[i-1];
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Merge, CRC and output
-  // --------------------------------------------------------------------------
-
-  stage_t         reply_stage;
-  logic   [W-1:0] merged;
-  logic   [W-1:0] send_data;
-  logic   [ 31:0] crc;
-
-  assign reply_stage = stage[REPLY_LAT];
-  assign merged      = (ersp.data & ersp.own) | (reply_stage.data & ~ersp.own);
-
-  always_comb begin
-    case (reply_stage.kind)
-      SW_KIND_PAYLOAD: send_data = merged;
-      SW_KIND_CRC:     send_data = ~crc[W-1:0];
-      default:         send_data = reply_stage.data;
-    endcase
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
       out_data  <= '0;
-      crc       <= SW_CRC32C_INIT;
     end else begin
-      out_valid <= reply_stage.valid;
-      out_data  <= reply_stage.valid ? send_data : '0;
-      if (reply_stage.valid) begin
-        case (reply_stage.kind)
-          SW_KIND_SYNC: begin
-            if (reply_stage.sof) crc <= SW_CRC32C_INIT;
-          end
-          SW_KIND_CRC: crc <= after_beat(crc);
-          default:     crc <= sw_crc32c_step(crc, 32'(send_data), W);
-        endcase
-      end
+      out_valid <= send;
+      out_data  <= send ? send_data : '0;
     end
   end
 
@@ -364,9 +438,10 @@ module sw_egress #(
   logic [         1:0] frame_enter;
   logic [         1:0] frame_leave;
 
+  // A bank stays in use until the CRC of its last frame has been sent
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    assign frame_enter[b] = in.beat && in.sof && (in.bank == b);
-    assign frame_leave[b] = reply_stage.valid && reply_stage.eof && (reply_stage.bank == b);
+    assign frame_enter[b] = in.beat && in.sof && (in.bank == 1'(b));
+    assign frame_leave[b] = frame_end && (frame.bank == 1'(b));
     assign in_use[b]      = (frames[b] != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -399,33 +474,46 @@ module sw_egress #(
     end
   end
 
-  a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) in.beat |-> stored < (ADDR_W + 1)'(DEPTH));
-
-  a_prefetch_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ahead_total <= (AHEAD_W + 1)'(AHEAD));
-
-  a_payload_spans_two :
+  a_frame_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) in.beat && in.sof |-> !frame_full);
+  a_replay_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in.beat && in.kind == SW_KIND_PAYLOAD |-> (in.psn_last - in.psn) <= SW_PSN_W'(1));
-
-  a_request_resolved :
+      in.beat && in.kind == SW_KIND_PAYLOAD |-> !replay_full[replay_wr_bank]);
+  a_replay_ready_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue && head.kind == SW_KIND_PAYLOAD |-> head_resolved);
-
-  a_reply_only_for_request :
+      take != 2'd0 |-> !replay_empty[replay_rd_bank]);
+  a_replay_ready_second :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(reply_stage.valid && reply_stage.kind == SW_KIND_PAYLOAD) |-> ersp.own == '0);
-
+      take == 2'd2 |-> !replay_empty[!replay_rd_bank]);
+  a_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) unload.count != 2'd3);
+  a_no_reply_untaken :
+  assert property (@(posedge clk) disable iff (!rst_n) take == 2'd0 |-> reply.own == '0);
+  a_no_second_reply_untaken :
+  assert property (@(posedge clk) disable iff (!rst_n) take == 2'd1 |-> reply.own[2*W-1:W] == '0);
+  a_reply_inside_own :
+  assert property (@(posedge clk) disable iff (!rst_n) (reply.data & ~reply.own) == '0);
+  a_output_even_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push[0] |-> !out_full[0]);
+  a_output_odd_room :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push[1] |-> !out_full[1]);
+  // Even and odd banks never differ by more than one entry
+  a_replay_balanced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_count[0] - replay_count[1] <= 1 || replay_count[1] - replay_count[0] <= 1);
+  a_output_balanced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_count[0] - out_count[1] <= 1 || out_count[1] - out_count[0] <= 1);
+  a_frames_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_count <= ($clog2(CFG.frame_depth + 1))'(CFG.frame_depth));
+  a_records_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_count <= ($clog2(CFG.record_depth + 1))'(CFG.record_depth));
   a_record_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) record_pop |-> !record_empty);
-
   a_record_order :
   assert property (@(posedge clk) disable iff (!rst_n) record_order_ok);
-
-  a_record_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      record_count <= REC_COUNT_W'(CFG.record_depth));
 
   for (genvar b = 0; b < 2; b++) begin : g_frames_check
     a_frames_no_underflow :
@@ -433,11 +521,8 @@ module sw_egress #(
         frame_leave[b] && !frame_enter[b] |-> frames[b] != '0);
     a_frames_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-        frame_enter[b] && !frame_leave[b] |-> frames[b] != '1);
+        frame_enter[b] && !frame_leave[b] |-> frames[b] != FRAMES_W'(CFG.frame_depth));
   end
-
-  a_egress_psn_monotonic :
-  assert property (@(posedge clk) disable iff (!rst_n) (egress_psn - $past(egress_psn)) < 16'h8000);
 
   a_out_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid));

@@ -8,12 +8,11 @@ interface egress_if (
 
   logic                                       rst_n;
   sw_build_pkg::ebeat_t                       in;
-  logic                 [               15:0] resolved_psn;
-  logic                 [               15:0] egress_psn;
+  sw_build_pkg::eunload_t                     unload;
+  sw_build_pkg::reply_t                       reply;
+  sw_build_pkg::ecredit_t                     credit;
   logic                                       rec_valid;
   sw_pkg::sw_record_t                         rec;
-  sw_build_pkg::ereq_t                        ereq;
-  sw_build_pkg::ersp_t                        ersp;
   logic                                       out_valid;
   logic                 [sw_build_pkg::W-1:0] out_data;
   logic                 [                1:0] in_use;

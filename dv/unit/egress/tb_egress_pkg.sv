@@ -6,32 +6,30 @@ package tb_egress_pkg;
 
   import sw_pkg::*;
   import sw_build_pkg::ebeat_t;
-  import sw_build_pkg::ereq_t;
-  import sw_build_pkg::ersp_t;
+  import sw_build_pkg::reply_t;
 
   localparam int unsigned BUS_W = sw_build_pkg::W;
   localparam int unsigned WORD_BEATS = 32 / BUS_W;
-  localparam int unsigned REPLY_LAT = 2 * sw_build_pkg::SW_CFG.tree_levels + SW_NODE_RSP_LAT;
+  localparam int unsigned REPLY_LAT = sw_reply_lat(sw_build_pkg::SW_CFG.tree_levels);
+  localparam int unsigned MERGE_LAT = SW_EGRESS_MERGE_LAT;
+  localparam int unsigned OUT_DEPTH = sw_build_pkg::SW_CFG.out_depth;
   localparam int unsigned RECORD_DEPTH = sw_build_pkg::SW_CFG.record_depth;
   localparam int unsigned QUEUE_LIMIT = 250;
   localparam int unsigned RECORD_LIMIT = 12;
-  localparam int unsigned HEADER_SLACK = REPLY_LAT + 4;
   localparam int unsigned DRAIN_LIMIT = 4000;
 
-  typedef enum {
-    RESOLVE_FAST,
-    RESOLVE_SLOW,
-    RESOLVE_FROZEN,
-    RESOLVE_AHEAD
-  } resolve_mode_e;
+  // A beat driven in one step is seen at the output by sample this many steps
+  // later at the earliest: a sof beat as the first sync beat, and an unload
+  // as its finished payload beat after the reply latency
+  localparam int unsigned SOF_TO_OUT = 4;
+  localparam int unsigned UNLOAD_TO_OUT = REPLY_LAT + MERGE_LAT + 2;
 
-  typedef struct {
-    logic        bank;
-    logic [15:0] phase;
-    logic [15:0] psn;
-    logic        has_next;
-    logic [15:0] psn_last;
-  } request_t;
+  typedef enum {
+    UNLOAD_FAST,
+    UNLOAD_SLOW,
+    UNLOAD_FROZEN
+  } unload_mode_e;
+
 
   // ==========================================================================
   // CRC-32C reference, byte table
@@ -61,6 +59,17 @@ package tb_egress_pkg;
   // Frame description
   // ==========================================================================
 
+  typedef class frame_c;
+
+  // Payload beat as the sequencer would unload it
+  typedef struct {
+    frame_c      frame;
+    logic        bank;
+    int          phase;
+    logic [15:0] psn;
+    logic        has_next;
+  } request_t;
+
   class frame_c;
     bit     [      7:0] seq;
     bit                 prov;
@@ -68,9 +77,11 @@ package tb_egress_pkg;
     int                 count;
     int                 plen;
     bit     [     15:0] psn_base;
-    bit     [BUS_W-1:0] payload      [$];
-    bit     [BUS_W-1:0] received     [$];
-    longint             header_cycle;
+    bit     [BUS_W-1:0] payload       [$];
+    bit     [BUS_W-1:0] received      [$];
+    longint             ready         [$];
+    longint             sof_cycle;
+    bit                 expect_record;
 
     function int payload_beats();
       return (count * plen + BUS_W - 1) / BUS_W;
@@ -109,48 +120,50 @@ package tb_egress_pkg;
     longint                  cycle;
 
     // stimulus
-    ebeat_t                  drive_q               [$];
-    frame_c                  out_q                 [$];
-    request_t                request_q             [$];
-    int                      plen                  [2];
+    ebeat_t                  drive_q          [$];
+    frame_c                  out_q            [$];
+    frame_c                  in_q             [$];
+    request_t                request_q        [$];
+    int                      plen             [2];
     bit               [15:0] next_psn;
     bit               [ 7:0] next_seq;
     int                      idle_percent;
     int                      outstanding;
 
-    // resolved PSN
-    resolve_mode_e           mode;
-    bit               [15:0] resolved;
-    bit               [15:0] resolved_target;
-    bit               [15:0] resolved_prev         [2];
-
-    // replies from the node model, by the cycle they are driven
-    ersp_t                   reply_at[longint];
+    // unloads, credit and replies from the node model
+    unload_mode_e            mode;
+    int                      credit;
+    int                      credit_low;
+    longint                  ready_at         [$];
+    reply_t                  reply_at[longint];
+    int                      payload_sent;
+    int                      credits_back;
+    int                      arrived;
+    int                      unloaded;
 
     // records
-    sw_record_t              record_feed           [$];
-    sw_record_t              record_expect         [$];
-    longint                  record_cycle          [$];
+    sw_record_t              record_feed      [$];
+    sw_record_t              record_expect    [$];
+    longint                  offer_cycle      [$];
+    sw_record_t              offer_record     [$];
+    int                      record_waiting;
     int                      records_accepted;
     int                      records_reported;
     int                      record_percent;
     int                      rec_ovf_seen;
+    int                      drops;
     bit               [31:0] last_rv_header;
     bit                      drop_allowed;
-    int                      drop_expected;
 
-    // bank and PSN tracking
-    int                      sof_in                [2];
-    int                      eof_out               [2];
+    // bank tracking and output timing
+    int                      sof_in           [2];
+    int                      eof_out          [2];
     bit                      sof_pending;
     bit                      sof_pending_bank;
-    bit               [15:0] egress_psn_seen;
-    bit               [15:0] last_request_psn;
-    bit               [15:0] last_request_psn_last;
-    bit                      any_request;
     longint                  first_out_cycle;
     longint                  last_out_cycle;
     int                      beats_out;
+    int                      idle_while_ready;
 
     function new(virtual egress_if vif);
       this.vif = vif;
@@ -167,12 +180,6 @@ package tb_egress_pkg;
       end
     endfunction
 
-    function bit precedes(bit [15:0] a, bit [15:0] b);
-      bit [15:0] gap;
-      gap = b - a;
-      return (gap != 0) && !gap[15];
-    endfunction
-
     // ------------------------------------------------------------------------
     // Frame generation
     // ------------------------------------------------------------------------
@@ -187,61 +194,45 @@ package tb_egress_pkg;
       f.count    = count;
       f.plen     = plen[f.bank];
       f.psn_base = next_psn;
+      f.sof_cycle = -1;
       next_psn   = next_psn + 16'(count);
       for (int i = 0; i < f.payload_beats(); i++) f.payload.push_back(BUS_W'($urandom()));
 
       for (int i = 0; i < f.total_beats(); i++) begin
-        int field;
-        b          = '0;
-        b.beat     = 1'b1;
-        b.data     = BUS_W'($urandom());
-        b.phase    = sw_build_pkg::PHASE_W'($urandom());
-        b.psn      = 16'($urandom());
-        b.psn_last = 16'($urandom());
-        b.has_next = 1'($urandom());
-        b.bank     = 1'($urandom());
-        b.seq      = 8'($urandom());
-        b.prov     = 1'($urandom());
+        b      = ebeat_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+        b.beat = 1'b1;
         if (i < WORD_BEATS) begin
           b.kind = SW_KIND_SYNC;
           b.data = BUS_W'(SW_SYNC_WORD >> (i * BUS_W));
         end else if (i < 2 * WORD_BEATS) begin
           b.kind = SW_KIND_HEADER;
         end else if (i < 2 * WORD_BEATS + f.payload_beats()) begin
-          int j0;
-          int k0;
-          int k1;
           request_t r;
-          field = i - 2 * WORD_BEATS;
-          j0    = field * BUS_W;
-          k0    = j0 / f.plen;
-          k1    = (j0 + BUS_W - 1) / f.plen;
-          if (k1 > f.count - 1) k1 = f.count - 1;
+          int       j0;
+          j0         = (i - 2 * WORD_BEATS) * BUS_W;
           b.kind     = SW_KIND_PAYLOAD;
-          b.data     = f.payload[field];
-          b.bank     = f.bank;
-          b.phase    = sw_build_pkg::PHASE_W'(j0 % f.plen);
-          b.psn      = f.psn_base + 16'(k0);
-          b.psn_last = f.psn_base + 16'(k1);
-          b.has_next = (k0 + 1 < f.count);
-          r.bank     = b.bank;
-          r.phase    = 16'(b.phase);
-          r.psn      = b.psn;
-          r.has_next = b.has_next;
-          r.psn_last = b.psn_last;
+          b.data     = f.payload[i-2*WORD_BEATS];
+          r.frame    = f;
+          r.bank     = f.bank;
+          r.phase    = j0 % f.plen;
+          r.psn      = f.psn_base + 16'(j0 / f.plen);
+          r.has_next = (j0 / f.plen + 1 < f.count);
           request_q.push_back(r);
         end else begin
           b.kind = SW_KIND_CRC;
         end
-        b.sof = (i == 0);
-        b.eof = (i == f.total_beats() - 1);
+        b.sof          = (i == 0);
+        b.eof          = (i == f.total_beats() - 1);
+        b.last_payload = (i == 2 * WORD_BEATS + f.payload_beats() - 1) && (f.payload_beats() > 0);
         if (b.sof) begin
-          b.seq  = f.seq;
-          b.prov = f.prov;
-          b.bank = f.bank;
+          b.seq   = f.seq;
+          b.prov  = f.prov;
+          b.bank  = f.bank;
+          b.empty = (f.payload_beats() == 0);
         end
         drive_q.push_back(b);
       end
+      in_q.push_back(f);
       out_q.push_back(f);
     endfunction
 
@@ -296,6 +287,8 @@ package tb_egress_pkg;
       check(header[31:28] == 4'h0, $sformatf("seq %0d header reserved bits %h", f.seq, header));
       check(header[27] == f.prov, $sformatf("seq %0d PROV %b", f.seq, header[27]));
       check(header[7:0] == f.seq, $sformatf("seq %0d header SEQ %h", f.seq, header[7:0]));
+      check(header[16] == f.expect_record, $sformatf(
+            "seq %0d RV %b, expected %b", f.seq, header[16], f.expect_record));
 
       if (header[16]) begin
         sw_record_t r;
@@ -304,7 +297,6 @@ package tb_egress_pkg;
         check(record_expect.size() != 0, $sformatf("seq %0d carries a record never given", f.seq));
         if (record_expect.size() != 0) begin
           r = record_expect.pop_front();
-          void'(record_cycle.pop_front());
           check(
               header[15:8] == r.seq && header[17] == r.crc_error && header[18] == r.overrun &&
                 header[19] == r.cmp_fail && header[20] == r.adopt &&
@@ -313,8 +305,6 @@ package tb_egress_pkg;
         end
       end else begin
         check(header[26:8] == '0, $sformatf("seq %0d record bits without RV %h", f.seq, header));
-        check(record_cycle.size() == 0 || record_cycle[0] > f.header_cycle - longint'(HEADER_SLACK),
-              $sformatf("seq %0d sent without a waiting record", f.seq));
       end
 
       for (int i = 0; i < pb; i++) begin
@@ -335,22 +325,56 @@ package tb_egress_pkg;
             "seq %0d CRC %h, expected %h", f.seq, crc_word, expected_crc));
     endfunction
 
+    // Earliest cycle at which the next beat of the head frame may be seen at
+    // the output, or -1 when it is not known to be available
+    function longint next_ready(frame_c f);
+      int index;
+      int payload_index;
+      index = f.received.size();
+      if (index == 0) return (f.sof_cycle < 0) ? -1 : f.sof_cycle + SOF_TO_OUT;
+      if (index < 2 * WORD_BEATS || index >= 2 * WORD_BEATS + f.payload_beats()) return 0;
+      payload_index = index - 2 * WORD_BEATS;
+      if (payload_index >= f.ready.size()) return -1;
+      return f.ready[payload_index];
+    endfunction
+
     // ------------------------------------------------------------------------
     // Per-cycle sampling, before the edge updates the design
     // ------------------------------------------------------------------------
 
     function void sample ();
       sw_events_t others;
+      bit         header_popped;
+      bit         payload_beat;
+
+      header_popped = 1'b0;
+      payload_beat  = 1'b0;
+
+      // Output may pause only while its next beat is not available
+      if (!vif.out_valid && out_q.size() != 0) begin
+        longint ready;
+        ready = next_ready(out_q[0]);
+        if (ready >= 0 && ready <= cycle) idle_while_ready++;
+        check(ready < 0 || ready > cycle, $sformatf(
+              "seq %0d beat %0d available since %0d but output idle", out_q[0].seq,
+              out_q[0].received.size(), ready));
+      end
+
       if (vif.out_valid) begin
         frame_c f;
         outstanding--;
         beats_out++;
-        if (first_out_cycle < 0) first_out_cycle = cycle - 1;
-        last_out_cycle = cycle - 1;
+        if (first_out_cycle < 0) first_out_cycle = cycle;
+        last_out_cycle = cycle;
         check(out_q.size() != 0, "output beat with no frame queued");
         if (out_q.size() != 0) begin
           f = out_q[0];
-          if (f.received.size() == WORD_BEATS) f.header_cycle = cycle - 1;
+          if (f.received.size() == WORD_BEATS) begin
+            header_popped   = 1'b1;
+            f.expect_record = (record_waiting != 0);
+          end
+          payload_beat = (f.received.size() >= 2 * WORD_BEATS) &&
+              (f.received.size() < 2 * WORD_BEATS + f.payload_beats());
           f.received.push_back(vif.out_data);
           if (f.received.size() == f.total_beats()) begin
             eof_out[f.bank]++;
@@ -360,65 +384,44 @@ package tb_egress_pkg;
         end
       end
 
+      // One credit for every payload beat, in the cycle it is seen
+      check(vif.credit.credit == payload_beat, $sformatf(
+            "credit %b for a %s beat", vif.credit.credit, payload_beat ? "payload" : "other"));
+      if (payload_beat) payload_sent++;
+      if (vif.credit.credit) begin
+        credit++;
+        credits_back++;
+      end
+      check(credit <= int'(OUT_DEPTH), $sformatf("credit %0d above the output queue", credit));
+
+      // A header seen now took its record two steps ago, in the cycle of the
+      // record offered then. That record is kept unless the queue was full
+      // and no header took a record.
+      if (header_popped && record_waiting != 0) record_waiting--;
+      if (offer_cycle.size() != 0 && offer_cycle[0] == cycle - 2) begin
+        sw_record_t offered;
+        void'(offer_cycle.pop_front());
+        offered = offer_record.pop_front();
+        if (record_waiting < int'(RECORD_DEPTH)) begin
+          records_accepted++;
+          record_waiting++;
+          record_expect.push_back(offered);
+          check(!vif.events.rec_ovf, "rec_ovf for a record with room in the queue");
+        end else begin
+          drops++;
+          check(vif.events.rec_ovf, "full record queue without rec_ovf");
+        end
+      end else begin
+        check(!vif.events.rec_ovf, "rec_ovf without a record");
+      end
+      if (vif.events.rec_ovf) rec_ovf_seen++;
+
       for (int b = 0; b < 2; b++)
       check(vif.in_use[b] == ((sof_in[b] - eof_out[b]) > 0), $sformatf(
             "in_use[%0d] %b with %0d frames", b, vif.in_use[b], sof_in[b] - eof_out[b]));
       if (sof_pending) sof_in[sof_pending_bank]++;
-      sof_pending = 1'b0;
+      sof_pending    = 1'b0;
 
-      if (vif.ereq.valid) begin
-        request_t r;
-        ersp_t    reply;
-        check(request_q.size() != 0, "request with no payload beat");
-        if (request_q.size() != 0) begin
-          r = request_q.pop_front();
-          check(
-              vif.ereq.bank == r.bank && 16'(vif.ereq.phase) == r.phase &&
-                vif.ereq.psn == r.psn && vif.ereq.has_next == r.has_next,
-              $sformatf(
-              "request psn %h phase %0d, expected psn %h phase %0d",
-              vif.ereq.psn,
-              vif.ereq.phase,
-              r.psn,
-              r.phase
-              ));
-          check(precedes(r.psn_last, resolved_prev[0]), $sformatf(
-                "request for psn_last %h with resolved %h", r.psn_last, resolved_prev[0]));
-          check(!precedes(vif.ereq.psn, egress_psn_seen), $sformatf(
-                "request psn %h before egress_psn %h", vif.ereq.psn, egress_psn_seen));
-          last_request_psn      = r.psn;
-          last_request_psn_last = r.psn_last;
-          any_request           = 1'b1;
-        end
-
-        reply = '0;
-        for (int i = 0; i < BUS_W; i++) begin
-          int pos;
-          bit [15:0] psn;
-          bit bank;
-          bank = vif.ereq.bank;
-          pos  = int'(vif.ereq.phase) + i;
-          psn  = vif.ereq.psn;
-          if (pos >= plen[bank] && vif.ereq.has_next) begin
-            pos = pos - plen[bank];
-            psn = psn + 1;
-          end
-          if (pos < plen[bank] && own_bit(bank, pos)) begin
-            reply.own[i]  = 1'b1;
-            reply.data[i] = response_bit(bank, psn, pos);
-          end
-        end
-        reply_at[cycle-1+longint'(REPLY_LAT)] = reply;
-      end
-
-      check(!precedes(vif.egress_psn, egress_psn_seen), $sformatf(
-            "egress_psn went back from %h to %h", egress_psn_seen, vif.egress_psn));
-      egress_psn_seen = vif.egress_psn;
-
-      if (vif.events.rec_ovf) begin
-        rec_ovf_seen++;
-        check(drop_allowed, "rec_ovf with fewer than 16 records waiting");
-      end
       others         = vif.events;
       others.rec_ovf = 1'b0;
       check(others == '0, "event other than rec_ovf");
@@ -428,8 +431,34 @@ package tb_egress_pkg;
     // Per-cycle driving, after the edge
     // ------------------------------------------------------------------------
 
+    function automatic reply_t node_reply(request_t r, int lane);
+      reply_t reply;
+      reply = '0;
+      for (int i = 0; i < BUS_W; i++) begin
+        int pos;
+        bit [15:0] psn;
+        pos = r.phase + i;
+        psn = r.psn;
+        if (pos >= plen[r.bank] && r.has_next) begin
+          pos = pos - plen[r.bank];
+          psn = psn + 1;
+        end
+        if (pos < plen[r.bank] && own_bit(r.bank, pos)) begin
+          reply.own[lane*BUS_W+i]  = 1'b1;
+          reply.data[lane*BUS_W+i] = response_bit(r.bank, psn, pos);
+        end
+      end
+      return reply;
+    endfunction
+
     function void drive();
       ebeat_t b;
+      int     count;
+      int     arrived_before;
+      reply_t reply;
+
+      // Ingress beats
+      arrived_before = arrived;
       b = '0;
       if (drive_q.size() != 0 && outstanding < QUEUE_LIMIT && $urandom_range(
               0, 99
@@ -437,51 +466,47 @@ package tb_egress_pkg;
         b = drive_q.pop_front();
         outstanding++;
         if (b.sof) begin
-          sof_pending      = 1'b1;
-          sof_pending_bank = b.bank;
+          sof_pending       = 1'b1;
+          sof_pending_bank  = b.bank;
+          in_q[0].sof_cycle = cycle;
         end
-        if (b.kind == SW_KIND_PAYLOAD) begin
-          // Packets before the last one touched are complete
-          resolved_target = b.psn_last;
-          if (drive_q.size() != 0 && drive_q[0].kind == SW_KIND_CRC)
-            resolved_target = b.psn_last + 1;
-        end
+        if (b.kind == SW_KIND_PAYLOAD) arrived++;
+        if (b.eof) void'(in_q.pop_front());
       end
       vif.in <= b;
 
-      resolved_prev[1] = resolved_prev[0];
-      resolved_prev[0] = resolved;
-      case (mode)
-        RESOLVE_FAST: resolved = resolved_target;
-        RESOLVE_SLOW:
-        if (precedes(resolved, resolved_target) && $urandom_range(0, 3) == 0) resolved++;
-        default: ;
-      endcase
-      vif.resolved_psn <= resolved;
-
-      vif.rec_valid <= 1'b0;
-      if (record_feed.size() != 0 && $urandom_range(
-              0, 99
-          ) < record_percent &&
-              (drop_allowed || records_accepted - records_reported < RECORD_LIMIT)) begin
-        sw_record_t r;
-        r = record_feed.pop_front();
-        vif.rec_valid <= 1'b1;
-        vif.rec <= r;
-        if (drop_allowed && records_accepted - records_reported >= RECORD_DEPTH) begin
-          drop_expected++;
-        end else begin
-          records_accepted++;
-          record_expect.push_back(r);
-          record_cycle.push_back(cycle);
+      // Unload beats that arrived in earlier cycles, two at most, on credit
+      count = 0;
+      reply = '0;
+      if (mode == UNLOAD_FAST || (mode == UNLOAD_SLOW && $urandom_range(0, 3) == 0)) begin
+        while (count < 2 && credit > 0 && count < arrived_before - unloaded) begin
+          reply |= node_reply(request_q[0], count);
+          request_q[0].frame.ready.push_back(cycle + longint'(UNLOAD_TO_OUT));
+          void'(request_q.pop_front());
+          count++;
+          credit--;
         end
+      end
+      unloaded += count;
+      if (credit < credit_low) credit_low = credit;
+      vif.unload.count <= 2'(count);
+      if (count != 0) reply_at[cycle+longint'(REPLY_LAT)] = reply;
+
+      // Records
+      vif.rec_valid <= 1'b0;
+      if (record_feed.size() != 0 && $urandom_range(0, 99) < record_percent &&
+          (drop_allowed || record_waiting < RECORD_LIMIT)) begin
+        offer_cycle.push_back(cycle);
+        offer_record.push_back(record_feed.pop_front());
+        vif.rec_valid <= 1'b1;
+        vif.rec       <= offer_record[$];
       end
 
       if (reply_at.exists(cycle)) begin
-        vif.ersp <= reply_at[cycle];
+        vif.reply <= reply_at[cycle];
         reply_at.delete(cycle);
       end else begin
-        vif.ersp <= '0;
+        vif.reply <= '0;
       end
     endfunction
 
@@ -500,7 +525,7 @@ package tb_egress_pkg;
       int waited;
       waited = 0;
       while ((drive_q.size() != 0 || out_q.size() != 0 || record_feed.size() != 0 ||
-              record_expect.size() != 0) && waited < DRAIN_LIMIT) begin
+              record_expect.size() != 0 || offer_cycle.size() != 0) && waited < DRAIN_LIMIT) begin
         // Empty frames carry the records that are still waiting
         if (drive_q.size() == 0 && out_q.size() == 0) add_frame(0, 1'b0);
         step();
@@ -510,15 +535,7 @@ package tb_egress_pkg;
       check(waited < DRAIN_LIMIT, $sformatf("%s: watchdog, %0d frames not sent", phase, out_q.size()
             ));
       check(vif.in_use == 2'b00, $sformatf("%s: in_use %b when empty", phase, vif.in_use));
-      if (any_request)
-        check(!precedes(vif.egress_psn, last_request_psn) && !precedes(
-              last_request_psn_last, vif.egress_psn), $sformatf(
-              "%s: egress_psn %h, last request %h to %h",
-              phase,
-              vif.egress_psn,
-              last_request_psn,
-              last_request_psn_last
-              ));
+      check(credit == int'(OUT_DEPTH), $sformatf("%s: credit %0d when empty", phase, credit));
       check(vif.last_record == last_rv_header, $sformatf(
             "%s: last_record %h, expected %h", phase, vif.last_record, last_rv_header));
     endtask
@@ -535,22 +552,26 @@ package tb_egress_pkg;
       if (check_now) begin
         check(vif.out_valid == 1'b0, "out_valid did not fall with rst_n");
         check(vif.in_use == 2'b00, "in_use did not clear with rst_n");
+        check(vif.credit == '0, "credit pulse in reset");
       end
-      vif.in           <= '0;
-      vif.rec_valid    <= 1'b0;
-      vif.ersp         <= '0;
-      vif.resolved_psn <= '0;
+      vif.in        <= '0;
+      vif.rec_valid <= 1'b0;
+      vif.reply     <= '0;
+      vif.unload    <= '0;
       repeat (3) @(posedge vif.clk);
       #2;
       vif.rst_n = 1'b1;
 
       drive_q.delete();
       out_q.delete();
+      in_q.delete();
       request_q.delete();
       reply_at.delete();
       record_feed.delete();
       record_expect.delete();
-      record_cycle.delete();
+      offer_cycle.delete();
+      offer_record.delete();
+      record_waiting   = 0;
       records_accepted = 0;
       records_reported = 0;
       last_rv_header   = '0;
@@ -558,18 +579,15 @@ package tb_egress_pkg;
       sof_in           = '{0, 0};
       eof_out          = '{0, 0};
       sof_pending      = 1'b0;
-      resolved         = '0;
-      resolved_target  = '0;
-      resolved_prev    = '{0, 0};
-      egress_psn_seen  = '0;
-      any_request      = 1'b0;
       next_psn         = '0;
       first_out_cycle  = -1;
+      credit           = OUT_DEPTH;
+      credit_low       = OUT_DEPTH;
+      arrived          = 0;
+      unloaded         = 0;
 
-      check(
-          vif.out_valid == 1'b0 && vif.in_use == 2'b00 && vif.last_record == '0 &&
-            vif.egress_psn == '0 && vif.ereq.valid == 1'b0,
-          "state after reset");
+      check(vif.out_valid == 1'b0 && vif.in_use == 2'b00 && vif.last_record == '0,
+            "state after reset");
     endtask
 
     task random_frames(int frames, int max_count);
@@ -578,12 +596,12 @@ package tb_egress_pkg;
                   ) == 0);
         if ($urandom_range(0, 1) == 0) add_record();
         if ($urandom_range(0, 9) == 0) begin
-          mode = resolve_mode_e'($urandom_range(0, 1));
+          mode = unload_mode_e'($urandom_range(0, 1));
           idle_percent = $urandom_range(0, 60);
         end
         while (drive_q.size() > 64) step();
       end
-      mode = RESOLVE_FAST;
+      mode = UNLOAD_FAST;
       drain("random");
     endtask
 
@@ -599,8 +617,8 @@ package tb_egress_pkg;
 
       reset_design(1'b0);
 
-      // Long frames bring the PSN close to its wrap
-      mode         = RESOLVE_FAST;
+      // Long frames carry the PSN close to its wrap
+      mode         = UNLOAD_FAST;
       idle_percent = 0;
       plen         = '{BUS_W, BUS_W};
       while (next_psn < 16'hFF80) begin
@@ -616,55 +634,64 @@ package tb_egress_pkg;
       random_frames(120, 12);
       check(next_psn < 16'h1000, "random traffic did not cross the PSN wrap");
 
-      // Back-to-back frames with every packet resolved
-      mode            = RESOLVE_AHEAD;
-      idle_percent    = 0;
-      first_out_cycle = -1;
-      beats_out       = 0;
-      total           = 0;
+      // Back-to-back frames with every beat unloaded at once
+      idle_percent     = 0;
+      first_out_cycle  = -1;
+      beats_out        = 0;
+      idle_while_ready = 0;
+      total            = 0;
       for (int i = 0; i < 4; i++) begin
         add_frame(6 + i, 1'b0);
         total += out_q[$].total_beats();
       end
-      resolved = next_psn;
       drain("throughput");
-      check(
-          beats_out == total && last_out_cycle - first_out_cycle == longint'(total) - 1, $sformatf(
-          "throughput: %0d beats in %0d cycles", beats_out, last_out_cycle - first_out_cycle + 1));
-      mode = RESOLVE_FAST;
+      check(beats_out == total && idle_while_ready == 0, $sformatf(
+            "throughput: %0d beats, %0d idle cycles with a beat available", beats_out,
+            idle_while_ready));
 
       // Record queue overflow while no frame is sent
       drop_allowed = 1'b1;
-      drop_expected = 0;
+      drops = 0;
       rec_ovf_seen = 0;
       record_percent = 100;
       for (int i = 0; i < RECORD_DEPTH + 4; i++) add_record();
       while (record_feed.size() != 0) step();
       repeat (4) step();
-      check(drop_expected == 4 && rec_ovf_seen == 4, $sformatf(
-            "record overflow: %0d drops, %0d rec_ovf pulses", drop_expected, rec_ovf_seen));
+      check(drops == 4 && rec_ovf_seen == 4, $sformatf(
+            "record overflow: %0d drops, %0d rec_ovf pulses", drops, rec_ovf_seen));
+
+      // A record that meets the full queue as a header takes one is kept
+      drops = 0;
+      rec_ovf_seen = 0;
+      for (int i = 0; i < 6; i++) add_frame(1, 1'b0);
+      for (int i = 0; i < 400; i++) add_record();
+      while (out_q.size() != 0) step();
+      check(drops == rec_ovf_seen, $sformatf(
+            "full queue with headers: %0d drops, %0d rec_ovf pulses", drops, rec_ovf_seen));
+      record_feed.delete();
       drop_allowed   = 1'b0;
       record_percent = 30;
       for (int i = 0; i < RECORD_DEPTH + 2; i++) add_frame(2, 1'b0);
       drain("record overflow");
       check(record_expect.size() == 0, "records left after overflow");
 
-      // Long stall on unresolved packets fills the queue
-      mode         = RESOLVE_FROZEN;
+      // Long stall on unloads fills the replay queue
+      mode         = UNLOAD_FROZEN;
       idle_percent = 0;
       plen[0]      = 2 * BUS_W + 5;
       plen[1]      = 3 * BUS_W + 1;
       for (int i = 0; i < 30; i++) add_frame(4, 1'b0);
       repeat (400) step();
       check(out_q.size() > 0, "stall: frames left while frozen");
-      mode = RESOLVE_SLOW;
+      mode = UNLOAD_SLOW;
       drain("stall");
+      check(credit_low == 0 || credit_low < int'(OUT_DEPTH), "stall never used output credit");
 
       // Reset in the middle of a frame
-      mode         = RESOLVE_FAST;
+      mode         = UNLOAD_FAST;
       idle_percent = 0;
       for (int i = 0; i < 4; i++) add_frame(8, 1'b0);
-      repeat (3 * WORD_BEATS + 2) step();
+      repeat (3 * WORD_BEATS + REPLY_LAT + 6) step();
       do begin
         step();
         #3;

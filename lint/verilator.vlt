@@ -44,6 +44,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/sw_seq_ingest.sv" -match "*'d'[1:0]"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_shift_seq.sv" -match "*'ctrl_head'*"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_shift_seq.sv" -match "*'ctrl_valid'[1]"
 
+// The egress closes a frame after its last payload beat and its own CRC
+// beats, so the input end-of-frame flag is not read.
+lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'in'[*"
+
 // ----------------------------------------------------------------------------
 // Outputs read only by assertions
 // ----------------------------------------------------------------------------
@@ -52,6 +56,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/sw_shift_seq.sv" -match "*'ctrl_valid'[1]"
 // leaves out.
 lint_off -rule UNUSEDSIGNAL -file "*/sw_framer.sv" -match "*'trk_idle'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'record_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'frame_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'replay_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'out_count'"
 
 // Burst tracker occupancy and head length feed the RLAST and depth checks.
 lint_off -rule UNUSEDSIGNAL -file "*/sw_axi_rd.sv" -match "*'track_count'"

@@ -56,6 +56,15 @@ lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'in'[*"
 // leaves out.
 lint_off -rule UNUSEDSIGNAL -file "*/sw_framer.sv" -match "*'trk_idle'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'record_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'frame_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'replay_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'replay_empty'"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'out_full'"
+
+// The window entries' valid bits and banks exist for the checks that an
+// unload of a shifted packet finds its entry, so only assertions read them.
+lint_off -rule UNUSEDSIGNAL -file "*/sw_node_resp.sv" -match "*'entry_valid'"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_node_resp.sv" -match "*'entry_bank'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'frame_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'replay_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'out_count'"

@@ -291,8 +291,11 @@ module sw_psn #(
       .bank_t   (bank_t),
       .fstream_t(fstream_t),
       .cmd_t    (cmd_t),
+      .unload_t (unload_t),
       .nstat_t  (nstat_t),
-      .ebeat_t  (ebeat_t)
+      .ebeat_t  (ebeat_t),
+      .eunload_t(eunload_t),
+      .ecredit_t(ecredit_t)
   ) u_shift_seq (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -303,6 +306,7 @@ module sw_psn #(
       .ebeat         (ebeat),
       .eunload       (eunload),
       .ecredit       (ecredit),
+      .egress_in_use (egress_in_use),
       .rec_valid     (rec_valid),
       .rec           (rec),
       .in_use        (seq_in_use),

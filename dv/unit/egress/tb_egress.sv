@@ -35,6 +35,14 @@ module tb_egress;
       .events      (vif.events)
   );
 
+  // Cycle watchdog
+  localparam longint WATCHDOG = 2_000_000;
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog: egress bench still running after %0d cycles", WATCHDOG);
+  end
+
   initial begin
     egress_env env;
     vif.rst_n        = 1'b0;

@@ -624,6 +624,7 @@ package tb_egress_pkg;
       while (next_psn < 16'hFF80) begin
         add_frame((32'hFF80 - 32'(next_psn)) > 4000 ? 4000 : int'(32'hFF80 - 32'(next_psn)), 1'b0);
         while (drive_q.size() > 64) step();
+        $display("long frames: PSN %0d at cycle %0d, %0d failed", next_psn, cycle, failed);
       end
       drain("long frames");
 

@@ -23,6 +23,10 @@ package sw_efuse_pkg;
     int unsigned burns;
     int cut_burn;  // burn number that the cut hook stops
     int unsigned cut_bits;  // bits of that burn blown before the cut
+    bit cut_hit;
+    int unsigned word_reads[];
+    int unsigned word_burns[];
+    string problems[$];  // port rule breaches, for the testbench to report
 
     function new(int unsigned words, int unsigned max_latency);
       this.words        = words;
@@ -33,6 +37,8 @@ package sw_efuse_pkg;
       blown             = new[words];
       dud               = new[words];
       flip              = new[words];
+      word_reads        = new[words];
+      word_burns        = new[words];
       erase();
     endfunction
 
@@ -43,10 +49,23 @@ package sw_efuse_pkg;
         dud[i]   = '0;
         flip[i]  = '0;
       end
-      reads    = 0;
-      burns    = 0;
+      clear_counts();
       cut_burn = -1;
       cut_bits = 0;
+    endfunction
+
+    function void clear_counts();
+      reads = 0;
+      burns = 0;
+      foreach (word_reads[i]) begin
+        word_reads[i] = 0;
+        word_burns[i] = 0;
+      end
+    endfunction
+
+    function void set_program_timing(int unsigned setup, int unsigned per_bit);
+      setup_cycles = setup;
+      bit_cycles   = (per_bit < 1) ? 1 : per_bit;
     endfunction
 
     function void set_latency(int unsigned cycles);
@@ -65,8 +84,13 @@ package sw_efuse_pkg;
       return value & ~dud[index];
     endfunction
 
+    // Bits only ever go from 0 to 1
     function void blow(int unsigned index, int unsigned bit_index);
       blown[index][bit_index] = 1'b1;
+    endfunction
+
+    function void inject_flips(int unsigned index, logic [63:0] bits);
+      flip[index] = flip[index] ^ bits;
     endfunction
 
     function logic [63:0] read_value(int unsigned index);
@@ -78,6 +102,7 @@ package sw_efuse_pkg;
       burns    = 0;
       cut_burn = burn;
       cut_bits = bits;
+      cut_hit  = 0;
     endfunction
   endclass
 
@@ -134,6 +159,11 @@ module sw_efuse_model #(
     rsp.rdata  = rdata;
   end
 
+  function automatic void problem(string text);
+    state.problems.push_back(text);
+    $error("efuse: %s", text);
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       // A burn cut by reset keeps the bits already blown.
@@ -147,27 +177,41 @@ module sw_efuse_model #(
 
       // Accept
       if (ready && (req.read || req.burn)) begin
-        if (req.read && req.burn) $error("efuse: read and burn in one request");
-        if (32'(req.addr) >= WORDS) $error("efuse: address %0d out of range", req.addr);
+        if (req.read && req.burn) problem("read and burn in one request");
+        if (32'(req.addr) >= WORDS)
+          problem($sformatf("address %0d outside the array", req.addr));
         op_index  <= 32'(req.addr);
         op_cycles <= 0;
         op_blown  <= 0;
         op_cut    <= 1'b0;
-        if (req.read) begin
-          op <= OP_READ;
+        if (req.read && 32'(req.addr) < WORDS) begin
           state.reads++;
-        end else begin
+          state.word_reads[req.addr]++;
+
+          // The data leaves L cycles after this one, so a latency of one
+          // answers in the next cycle without entering OP_READ.
+          if (state.read_latency <= 1) begin
+            rvalid <= 1'b1;
+            rdata  <= state.read_value(32'(req.addr));
+          end else begin
+            op <= OP_READ;
+          end
+        end else if (req.burn && 32'(req.addr) < WORDS) begin
+          if (state.blown[req.addr] != '0)
+            problem($sformatf(
+                    "burn of word %0d, which already holds 0x%016h", req.addr, state.blown[req.addr]));
           op      <= OP_BURN;
           op_bits <= state.blowable(32'(req.addr), req.wdata);
           op_cut  <= state.cut_burn == int'(state.burns);
           state.burns++;
+          state.word_burns[req.addr]++;
         end
       end
 
       // Read
       if (op == OP_READ) begin
         op_cycles <= op_cycles + 1;
-        if (op_cycles + 1 >= state.read_latency) begin
+        if (op_cycles + 2 >= state.read_latency) begin
           op     <= OP_NONE;
           rvalid <= 1'b1;
           rdata  <= state.read_value(op_index);
@@ -179,6 +223,7 @@ module sw_efuse_model #(
         op_cycles <= op_cycles + 1;
         if (op_cut && (op_blown == state.cut_bits || op_bits == '0)) begin
           cut <= 1'b1;
+          state.cut_hit = 1;
         end else if (op_cycles >= state.setup_cycles &&
                      (op_cycles - state.setup_cycles) % state.bit_cycles == 0) begin
           if (op_bits == '0) begin

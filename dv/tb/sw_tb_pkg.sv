@@ -15,6 +15,7 @@ package sw_tb_pkg;
   `include "../common/sw_tap_driver.svh"
   `include "tb_tap.svh"
   `include "tb_model.svh"
+  `include "tb_fuse_image.svh"
 
   typedef class tb_src;
 

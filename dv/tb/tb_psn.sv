@@ -178,7 +178,10 @@ module tb_psn;
   // The eFuse model cuts a burn only when a test arms it
   always @(negedge clk) begin
     if (bus.rst_n && env != null && !done) begin
-      if (fuse_cut !== 1'b0) env.log.error("eFuse burn cut without a test asking for it");
+      if (fuse_cut !== 1'b0 && sw_efuse_pkg::state.cut_burn < 0)
+        env.log.error("eFuse burn cut without a test asking for it");
+      while (sw_efuse_pkg::state.problems.size() > 0)
+        env.log.error({"eFuse port: ", sw_efuse_pkg::state.problems.pop_front()});
       if (!env.tap_driven && tap_pins.tdo_en !== 1'b0)
         env.log.error("tdo_en high while the TAP is held in Test-Logic-Reset");
     end

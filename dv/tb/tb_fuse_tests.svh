@@ -46,6 +46,7 @@ class tb_fuse_tests extends tb_mem_tests;
       "fuse_double_both": fuse_double_both();
       "fuse_blank": fuse_blank();
       "fuse_zero_record": fuse_zero_record();
+      "fuse_weak_bits": fuse_weak_bits();
       "fuse_program_cut": fuse_program_cut();
       "fuse_merge": fuse_merge();
       "fuse_load_reset": fuse_load_reset();
@@ -369,13 +370,64 @@ class tb_fuse_tests extends tb_mem_tests;
                 fresh.size(),
                 header_word
                 ));
-    foreach (expected.raw[a]) begin
-      if (die.blown[a] !== expected.raw[a])
-        log.error($sformatf("%s: copy %s word %0d holds 0x%016h, expected 0x%016h", what,
-                            (a < HALF) ? "A" : "B", a % HALF, die.blown[a], expected.raw[a]));
-    end
+    check_insertion(expected, header_word, fresh, what);
     foreach (fresh[r]) held[spare_key(fresh[r].memory, fresh[r].spare)] = 1;
   endtask
+
+  // The order of records inside an insertion is not checked, because the
+  // collect takes the streams of all groups at once. Everything else is.
+  function void check_insertion(tb_fuse_image expected, int header_word,
+                                tb_fuse_record_t fresh[$], string what);
+    int last = header_word + tb_fuse_image::words_for(fresh.size());
+    int wanted[int];
+    int found = 0;
+    bit [55:0] header;
+    bit [55:0] words[$];
+
+    foreach (fresh[r]) wanted[spare_key(fresh[r].memory, fresh[r].spare)] = fresh[r].address;
+    foreach (expected.raw[a]) begin
+      int index = a % HALF;
+      bit [55:0] data;
+      if (index < header_word || index > last) begin
+        if (die.blown[a] !== expected.raw[a])
+          log.error($sformatf("%s: copy %s word %0d holds 0x%016h, expected 0x%016h", what,
+                              (a < HALF) ? "A" : "B", index, die.blown[a], expected.raw[a]));
+        continue;
+      end
+      if (a >= HALF) begin
+        if (die.blown[a] !== die.blown[index])
+          log.error($sformatf("%s: word %0d differs between the copies", what, index));
+        continue;
+      end
+      if (tb_fuse_code::decode(die.blown[a], data) != WORD_CLEAN)
+        log.error($sformatf("%s: word %0d is not a clean codeword: 0x%016h", what, index,
+                            die.blown[a]));
+      if (index == header_word) begin
+        header = data;
+        continue;
+      end
+      words.push_back(data);
+      if (data[55:40] != '0) log.error($sformatf("%s: data word %0d type or reserved bits set",
+                                                 what, index));
+      for (int slot = 0; slot < 2; slot++) begin
+        bit [19:0] record = data[20*slot+:20];
+        int key = spare_key(int'(record[18:11]), int'(record[10:9]));
+        if (record == '0) continue;
+        found++;
+        if (!record[19] || !wanted.exists(key) || wanted[key] != int'(record[8:0]))
+          log.error($sformatf("%s: word %0d holds record 0x%05h, not one of the new spares",
+                              what, index, record));
+        else wanted.delete(key);
+      end
+    end
+    if (found != fresh.size() || wanted.size() != 0)
+      log.error($sformatf("%s: %0d records written, %0d expected, %0d missing", what, found,
+                          fresh.size(), wanted.size()));
+    if (header[55:32] != expected.raw[header_word][55:32] ||
+        header[31:0] != tb_fuse_code::crc(words))
+      log.error($sformatf("%s: header 0x%014h, fields expected 0x%06h and a CRC of 0x%08h", what,
+                          header, expected.raw[header_word][55:32], tb_fuse_code::crc(words)));
+  endfunction
 
   function void held_from(tb_fuse_image reference, ref bit held[int]);
     held.delete();
@@ -405,6 +457,26 @@ class tb_fuse_tests extends tb_mem_tests;
   function void used_indices(tb_fuse_image image, output int indices[$]);
     indices.delete();
     for (int i = 0; i < image.first_free; i++) indices.push_back(i);
+  endfunction
+
+  function string describe_header(tb_fuse_image image, int index);
+    string text = "";
+    for (int copy = 0; copy < 2; copy++) begin
+      bit [55:0] data;
+      tb_word_state_e state = tb_fuse_code::decode(image.raw[copy*HALF+index], data);
+      text = {
+        text,
+        $sformatf(
+            "%scopy %s 0x%016h %s as 0x%014h",
+            (copy == 0) ? "" : ", ",
+            (copy == 0) ? "A" : "B",
+            image.raw[copy*HALF+index],
+            state.name(),
+            data
+        )
+      };
+    end
+    return text;
   endfunction
 
   function bit [63:0] random_bits(int count);
@@ -690,6 +762,76 @@ class tb_fuse_tests extends tb_mem_tests;
   endtask
 
   // --------------------------------------------------------------------------
+  // Bits that fail to blow
+  // --------------------------------------------------------------------------
+
+  // Runs PROGRAM on a blank die after a load, with three new register records
+  task automatic weak_run(string what, output bit [31:0] status, output bit [31:0] info);
+    tb_fuse_image reference;
+    tb_fuse_record_t fresh[$];
+    bit used[int];
+    check_load({what, ", blank load"}, reference);
+    random_records(3, used, fresh);
+    foreach (fresh[r]) repair_write(fresh[r]);
+    env.wait_cycles(SW_CFG.mems_per_group + 4);
+    env.apb.write(fuse_reg(FUSE_CTRL), CTRL_PROGRAM);
+    wait_fuse_idle(PROGRAM_LIMIT, status);
+    env.apb.read(fuse_reg(FUSE_PROGRAM_INFO), info);
+    log.note($sformatf("%s: STATUS 0x%08h, PROGRAM_INFO 0x%08h", what, status, info));
+  endtask
+
+  task automatic fuse_weak_bits();
+    tb_fuse_image blank = new();
+    tb_fuse_image reference;
+    bit [31:0] status;
+    bit [31:0] info;
+
+    // TYPE of copy A's header fails to blow, so its read-back is corrected
+    power_down();
+    burn_image(blank);
+    die.set_latency(FAST_LATENCY);
+    die.set_program_timing(rng.range(2, 10), rng.range(1, 4));
+    die.dud[0] = 64'h1 << 55;
+    power_cycle();
+    weak_run("weak header bit", status, info);
+    if (!status[3] || status[4] || status[5] || info[23:16] != 1 || info[31:24] != 0)
+      log.error("weak header bit: the run did not end with one word corrected on read-back");
+    power_cycle();
+    check_load("weak header bit", reference);
+    if (reference.applied.size() != 3 || reference.corrected[0] != 1)
+      log.error("weak header bit: the reference does not correct the header");
+
+    // Copy A's first data word stays blank, so the load retries with copy B
+    power_down();
+    burn_image(blank);
+    die.dud[1] = '1;
+    power_cycle();
+    weak_run("blank data word in copy A", status, info);
+    if (!status[3] || status[4] || status[5])
+      log.error("blank data word in copy A: the run failed with copy B intact");
+    power_cycle();
+    check_load("blank data word in copy A", reference);
+    if (reference.applied.size() != 3 || reference.retries != 1)
+      log.error("blank data word in copy A: the reference does not take copy B on retry");
+
+    // The same word lost in both copies gives PROGRAM_FAIL and no header
+    power_down();
+    burn_image(blank);
+    die.dud[1] = '1;
+    die.dud[HALF+1] = '1;
+    power_cycle();
+    weak_run("data word lost in both copies", status, info);
+    if (status[3] && !status[4]) log.error("data word lost in both copies: PROGRAM_FAIL clear");
+    check_fuse_irq(5'b01000, 5'b01000, "data word lost in both copies");
+    if (die.blown[0] != '0 || die.blown[HALF] != '0)
+      log.error("data word lost in both copies: a header was written");
+    power_cycle();
+    check_load("data word lost in both copies", reference);
+    if (reference.applied.size() != 0 || reference.fail)
+      log.error("data word lost in both copies: the reference applies or flags the headless words");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Second insertion merged after a new BIST run
   // --------------------------------------------------------------------------
 
@@ -900,8 +1042,15 @@ class tb_fuse_tests extends tb_mem_tests;
         log.error($sformatf("%s: records applied by a failed load", what));
       if (missing && env.vif.repair_fail !== 1'b1) begin
         lost++;
-        log.error($sformatf("%s: an insertion is lost without a flag", what));
+        log.error($sformatf("%s: an insertion is lost without a flag (%s)", what,
+                            describe_header(image, target)));
       end
+
+      // The rules of the load as written
+      check_ports_against(reference, what);
+      if (env.vif.repair_fail !== reference.fail)
+        log.error($sformatf("%s: repair_fail %b, the reference load %s", what,
+                            env.vif.repair_fail, reference.fail ? "fails" : "passes"));
       if (die.reads > FUSE_WORDS)
         log.error($sformatf("%s: %0d words read from a %0d-word array", what, die.reads,
                             FUSE_WORDS));

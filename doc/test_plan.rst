@@ -158,13 +158,122 @@ Interface Specification.
      - ``bist``, ``ram``
      - ``c_bist_run_done``
    * - Fuse controller and power-up load (19)
-     - ``mem_smoke`` and every test, as each reset release loads the image
+     - ``fuse_*`` and ``powerup`` (section 2.1), ``mem_smoke``, and every
+       test, as each reset release loads the image
      - ``fuse``
      - ``c_power_up_load``
 
 The efficiency target and the bit-error campaign are measured by
 ``make efficiency`` and ``make campaign`` on the large build. The repair rate
 of the redundancy analysis is measured by ``make bira-rate``.
+
+2.1 Fuse Controller at the Top Level
+-----------------------------------
+
+The top-level fuse tests drive the fuse controller through the eFuse port,
+the APB4 port and the TAP, and check every repair port of the build. The eFuse
+model ``sw_efuse_model`` keeps its bits across resets, and bits only go from 0
+to 1. It answers a read exactly L cycles after the read is taken, with L set
+by the test from 1 to 150. A burn takes a set-up time and a time per blown
+bit, both set by the test. Chosen bits can fail to blow or read inverted, and
+a burn can be cut after a given number of its bits, after which the test
+resets the design. A burn of a word that already holds a blown bit, an
+address outside the array and a read and burn in one request fail the run.
+
+Expected values come from the testbench's own image builder and loader
+(``tb_fuse_image``), written from the Interface Specification, sections
+19.1 and 19.2. The builder encodes the SEC-DED words, the CRC-32C and the
+records of each insertion. The loader runs the load rules on the array as the
+eFuse model returns it and gives the repair port of every memory, the
+failure flag, the ERRORS and LOAD_INFO counters, the first free word and the
+number of reads of every word. After each load the test compares all of
+these with the design.
+
+After a programming run the test checks the whole array. Words outside the
+new insertion are unchanged, both copies of the insertion are equal and clean
+codewords, and the header holds TYPE, MARKER, COUNT, zero reserved bits and
+the CRC of the data words. The data words hold exactly the collected spares
+that the last good load did not hold, with the second record zero in a last
+word of one record. The order of the records within the insertion is not
+checked, because the collect takes the streams of all groups at once and the
+specification does not fix the order in which they interleave.
+
+The table lists the tests. Each runs on both builds with seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ``fuse_clean``
+     - Two insertions, read latency 1 to 24, a software load, raw readback
+       of every word over APB4 and of two words over the TAP
+     - Loads match the reference, LOAD_DONE interrupt, LOAD with PROGRAM
+       refused, raw words equal the array
+   * - ``fuse_single_errors``
+     - One bit error in every used word, copy A and copy B in alternate words
+     - All records applied, no word of copy B read
+   * - ``fuse_double_one_copy``
+     - Double errors in two words of copy A
+     - Copy B read once at each of those words, all records applied
+   * - ``fuse_double_both``
+     - Double errors in the same word of both copies
+     - No record applied, ``repair_fail``, LOAD_FAIL interrupt on ``irq``,
+       PROGRAM refused and nothing burned
+   * - ``fuse_blank``
+     - Blank array, read latency 1 to 150
+     - H words read, nothing applied, no flag
+   * - ``fuse_zero_record``
+     - A record for memory 0, spare row 0, address 0, then a second
+       insertion from register records
+     - Memory 0 repaired alone, second insertion at word 2, both restored
+   * - ``fuse_weak_bits``
+     - TYPE of copy A's header fails to blow, copy A's first data word fails
+       to blow, the same data word fails in both copies
+     - One word corrected on read-back, retry with copy B, PROGRAM_FAIL with
+       no header and nothing applied
+   * - ``fuse_program_cut``
+     - A run of three new records cut at every burn (data words of copy A,
+       then of copy B, header A, header B), once after a random number of
+       bits and once after all of them, then a reset
+     - The next load matches the reference, applies the insertion whole or
+       not at all without a flag, and a repeated run is restored
+   * - ``fuse_merge``
+     - A BIST repair and a register record programmed, then a second BIST
+       repair in the last group and a held spare moved to a new address
+     - Second insertion at the first free word, the held spare not written
+       again, both insertions restored, headers read back over the TAP
+   * - ``fuse_load_reset``
+     - Six resets at random cycles of a load, an APB4 read in the first
+       cycle after each
+     - Repair ports clear in reset, BUSY set after it, the final load
+       matches the reference
+   * - ``fuse_header_noise``
+     - Three insertions, three or four bit errors in one header word of
+       copy A, copy B or both (24 trials on the large build, 32 on the small)
+     - No record applied that a good header does not cover, no insertion
+       in part, no insertion lost without ``repair_fail``, at most the
+       array's word count read, result equal to the reference
+   * - ``powerup``
+     - A full image of one record in each of 2 x (H - 1) memories at read
+       latency 150, with copy A clean and with copy A uncorrectable in
+       every word
+     - Every repair port matches the reference when ``repair_done`` rises,
+       within 12,000 cycles of the release of ``rst_n``
+
+``make powerup`` runs ``powerup`` on the large build and prints the slower of
+its two images as ``POWERUP:``. It measured 9,954 cycles with copy A
+uncorrectable in every word (64 reads) and 5,058 cycles with copy A clean (32
+reads), against the target of 12,000 cycles. A full image holds 62 records,
+so it repairs 62 of the 256 memories of the large build.
+
+On the large build ``fuse_header_noise`` fails and is listed in
+``dv/known_failures.list``. A header word that is uncorrectable in copy A and
+miscorrected to a data word in copy B is skipped, so its insertion is lost
+without ``repair_fail``. The reference loader, which follows the load rules
+as written, loses it too.
 
 3 Cover Points
 ==============

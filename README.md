@@ -94,6 +94,7 @@ behind each step, and their versions, are listed in `tools/README.rst`.
 | `make mutants`    | Runs every mutant of `dv/mutants/mutants.tsv` against its test | yes |
 | `make efficiency` | Bus efficiency on the large build                          | no    |
 | `make campaign`   | 2,000-frame bit-error campaign on the large build          | no    |
+| `make powerup`    | Full-image power-up repair time on the large build         | no    |
 | `make bira-rate`  | Redundancy analysis repair rate over 2,400 random maps     | no    |
 | `make model`      | Murphi models of the frame link and capture window         | no    |
 | `make coverage`   | Line and branch coverage in Verilator, and cover points    | yes   |

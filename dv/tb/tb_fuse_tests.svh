@@ -77,7 +77,7 @@ class tb_fuse_tests extends tb_mem_tests;
     return record;
   endfunction
 
-  // Records on spares that are not in used, which is updated
+  // Records on spares not yet in used, which are added to it
   function void random_records(int count, ref bit used[int], output tb_fuse_record_t records[$]);
     records.delete();
     while (records.size() < count) begin

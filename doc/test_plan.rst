@@ -90,11 +90,12 @@ Interface Specification.
      - ``node``
      - ``c_fail_log_full``, ``c_clear_with_commit``
    * - Egress frames, status header and records (10)
-     - ``basic``, ``review_b``, ``random``
+     - ``basic``, ``review_b``, ``random``, ``resp_window_3w2``,
+       ``resp_window_pmax``, ``resp_one_packet``, ``resp_record_queue_full``
      - ``egress``
      - ``c_end_held_by_egress``, ``c_record_queue_full``
    * - Slot map banks, validation and banks in use (5)
-     - ``join_leave``, ``bank_errors``
+     - ``join_leave``, ``bank_errors``, ``resp_join_3w2``, ``resp_join_pmax``
      - ``regs``
      - ``c_bank_write_in_use``, ``c_bank_write_at_accept``,
        ``c_commit_refused``, ``c_bank_err_plen``, ``c_bank_err_patlen``,
@@ -121,12 +122,15 @@ Interface Specification.
      - ``c_invalidate``, ``c_suppressed``, ``c_abandoned``
    * - Capture window and handshake timeout (8.3, 8.4)
      - ``timeout_never``, ``timeout_late``, ``timeout_late_fall``,
-       ``dr1_packet_w``, ``dr1_short``, ``review_d``
+       ``dr1_packet_w``, ``dr1_short``, ``review_d``, ``resp_window_3w2``,
+       ``resp_window_pmax``
      - ``node``, ``seq``
      - ``c_capture``, ``c_capture_timeout``, ``c_timeout_ack_rise``,
        ``c_timeout_ack_fall``
    * - Throughput, overrun and skips (8.5)
-     - ``overrun``, ``review_d``, ``dr3_compare_loss``, ``efficiency``
+     - ``overrun``, ``review_d``, ``dr3_compare_loss``, ``efficiency``,
+       ``resp_overrun_stream``, ``resp_overrun_compare``,
+       ``resp_short_frames_stall``
      - ``seq``
      - ``c_overrun``, ``c_skip``, ``c_skip_in_parts``
    * - Resets (11, 14.8, 16.7)
@@ -161,6 +165,50 @@ Interface Specification.
      - ``mem_smoke`` and every test, as each reset release loads the image
      - ``fuse``
      - ``c_power_up_load``
+
+The response path tests (``resp_*``) run on both builds with every core
+acknowledging at A_MAX. The scoreboard checks that every delivered beat leaves
+``pkt_out`` once and in order, with the modelled response bits in owned
+positions and the ingress bits elsewhere, and that every record appears in
+exactly one status header. The table lists the stimulus of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus
+   * - ``resp_window_3w2``, ``resp_window_pmax``
+     - Patterns of frames of at least 256 beats at P = 3W/2 and at P = P_MAX,
+       back to back without idle beats, slots spread to the end of the packet
+   * - ``resp_one_packet``
+     - Patterns of one-packet frames with and without empty frames between
+       them, and one-packet patterns, each with T_W idle beats after the
+       LAST frame
+   * - ``resp_overrun_stream``, ``resp_overrun_compare``
+     - Single-frame patterns at P = W without idle beats ahead of a two-frame
+       pattern, with one core lowering ``capture_ack`` after T_TO, then
+       patterns that keep the idle-beat rule. Packets left unshifted are
+       found by a marker chain and checked bit by bit.
+   * - ``resp_join_3w2``, ``resp_join_pmax``
+     - Patterns that alternate between the banks without idle beats, with
+       nodes joining, leaving and moving offset, and bank 0 rewritten while
+       bank 1 runs
+   * - ``resp_short_frames_stall``
+     - Sixty one-packet patterns at P = W without idle beats, then the idle
+       beats owed and patterns that keep the rule. Every burst frame must be
+       captured or reported with OVR.
+   * - ``resp_record_queue_full``
+     - Empty frames, a fifth of them with CRC errors, queued behind capture
+       windows and paced so that at most 16 final records can wait (17 in
+       the large build for a record that becomes final three or more cycles
+       after its CRC beat)
+
+``resp_short_frames_stall`` fails on the large build and is listed in
+``dv/known_failures.list``. ``resp_record_queue_full`` passes on both builds
+and has not been seen to place a record at a full record queue in the cycle
+of a header, because the time from a CRC beat to its record becoming final is
+not specified and is not measured at the ports.
 
 The efficiency target and the bit-error campaign are measured by
 ``make efficiency`` and ``make campaign`` on the large build. The repair rate

@@ -166,8 +166,8 @@ Interface Specification.
      - ``fuse``
      - ``c_power_up_load``
 
-The response path tests (``resp_*``) run on both builds with every core
-acknowledging at A_MAX. The scoreboard checks that every delivered beat leaves
+The response path tests (``resp_*``) run on both builds with the cores
+acknowledging at A_MAX unless the table says otherwise. The scoreboard checks that every delivered beat leaves
 ``pkt_out`` once and in order, with the modelled response bits in owned
 positions and the ingress bits elsewhere, and that every record appears in
 exactly one status header. The table lists the stimulus of each.

@@ -72,7 +72,7 @@ VERILATOR_WAIVERS := lint/verilator.vlt
 SLANG_WAIVERS     := lint/slang.f
 
 .PHONY: help versions lint test elab synth coverage formal mutants model \
-        pnr efficiency campaign clean check-pdk check-tests run-selected FORCE
+        pnr efficiency campaign mem-campaign clean check-pdk check-tests run-selected FORCE
 
 help:
 	@echo "Targets:"
@@ -82,6 +82,7 @@ help:
 	@echo "  synth       synthesize both builds at the slow corner"
 	@echo "  efficiency  run the efficiency test on the large build"
 	@echo "  campaign    run the bit-error campaign on the large build"
+	@echo "  mem-campaign run the memory repair campaign on the small build"
 	@echo "  model       run the Murphi models in dv/murphi"
 	@echo "  bira-rate   run the redundancy analysis repair-rate campaign"
 	@echo "  coverage    line, branch and cover point coverage in Verilator"
@@ -337,7 +338,7 @@ check-tests:
 
 test: check-tests
 	$(MAKE) --no-print-directory -O -j$(JOBS) RUNS_MK=$(TEST_DIR)/runs.mk run-selected
-	@$(call summary,EFFICIENCY CAMPAIGN) | tee $(TEST_DIR)/summary.txt
+	@$(call summary,EFFICIENCY CAMPAIGN MEM_REPAIR_RATE) | tee $(TEST_DIR)/summary.txt
 
 efficiency: check-tests
 	$(MAKE) --no-print-directory -O -j$(JOBS) RUNS_MK=$(TEST_DIR)/runs.mk \
@@ -348,6 +349,11 @@ campaign: check-tests
 	$(MAKE) --no-print-directory -O -j$(JOBS) RUNS_MK=$(TEST_DIR)/runs.mk \
 	  SELECT_NAME=$@ SELECT_BUILD=large run-selected
 	@$(call summary,CAMPAIGN,$@,large)
+
+mem-campaign: check-tests
+	$(MAKE) --no-print-directory -O -j$(JOBS) RUNS_MK=$(TEST_DIR)/runs.mk \
+	  SELECT_NAME=mem_campaign SELECT_BUILD=small run-selected
+	@$(call summary,MEM_REPAIR_RATE,mem_campaign,small)
 
 ifneq ($(RUNS_MK),)
 include $(RUNS_MK)

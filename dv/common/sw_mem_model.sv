@@ -63,6 +63,8 @@ package sw_mem_fault_pkg;
     logic        [15:0] store[int];
     int unsigned        read_count[int];
     fault_t             faults          [$];
+    longint             accesses;
+    int                 idle_requests;
 
     // Power-up contents are a hash of the seed and the word, so they do not
     // disturb the random streams of the testbench.
@@ -95,6 +97,8 @@ package sw_mem_fault_pkg;
       other.store = store;
       other.read_count = read_count;
       other.faults = faults;
+      other.accesses = accesses;
+      other.idle_requests = idle_requests;
       return other;
     endfunction
 
@@ -226,7 +230,7 @@ module sw_mem_model #(
   end
 
   always @(posedge clk) begin
-    if (req.en) begin
+    if (req.en === 1'b1) begin
       int key;
       int row_addr[2];
       int col_addr[2];
@@ -234,11 +238,23 @@ module sw_mem_model #(
         row_addr[s] = int'(repair.row_addr[s]);
         col_addr[s] = int'(repair.col_addr[s]);
       end
-      if (req.spare_sel == sw_pkg::SW_SPARE_NONE &&
-          (int'(req.row) >= ROWS || int'(req.col) >= COLS)) begin
-        $error("memory %0d: address row %0d column group %0d outside %0d x %0d", MEM_ID, req.row,
-               req.col, ROWS, COLS);
-      end
+      case (req.spare_sel)
+        sw_pkg::SW_SPARE_NONE: begin
+          if (int'(req.row) >= ROWS || int'(req.col) >= COLS)
+            $error("memory %0d: address row %0d column group %0d outside %0d x %0d", MEM_ID,
+                   req.row, req.col, ROWS, COLS);
+        end
+        sw_pkg::SW_SPARE_ROW: begin
+          if (!req.row[1] && int'(req.col) >= COLS)
+            $error("memory %0d: spare row word at column group %0d outside %0d", MEM_ID, req.col,
+                   COLS);
+        end
+        sw_pkg::SW_SPARE_COL: begin
+          if (!req.col[1] && int'(req.row) >= ROWS)
+            $error("memory %0d: spare column word at row %0d outside %0d", MEM_ID, req.row, ROWS);
+        end
+        default: $error("memory %0d: spare_sel %0d is not defined", MEM_ID, req.spare_sel);
+      endcase
       key = state.resolve(
         int'(req.spare_sel),
         int'(req.row),
@@ -248,8 +264,12 @@ module sw_mem_model #(
         repair.col_en,
         col_addr
       );
+      state.accesses++;
       if (req.we) state.write(key, req.wdata);
       else rsp.rdata <= state.read(key);
+    end else if (req !== '0) begin
+      // Counted, not flagged, so that only the memory tests judge it
+      state.idle_requests++;
     end
   end
 

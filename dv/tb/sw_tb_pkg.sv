@@ -23,6 +23,7 @@ package sw_tb_pkg;
   `include "tb_tests.svh"
   `include "tb_tap_tests.svh"
   `include "tb_src_tests.svh"
+  `include "tb_mem_model.svh"
   `include "tb_mem_tests.svh"
   `include "tb_fuse_tests.svh"
   `include "tb_guard_tests.svh"

@@ -172,6 +172,26 @@ module tb_psn;
   end
 
   // --------------------------------------------------------------------------
+  // Repair ports
+  // --------------------------------------------------------------------------
+
+  // An enabled spare holds an address inside its memory, a disabled one reads
+  // zero, and reset disables every spare
+  for (genvar m = 0; m < MEMS; m++) begin : g_repair_check
+    localparam int unsigned ROWS = int'(SW_CFG.geom_rows[m%4]);
+    localparam int unsigned COLS = int'(SW_CFG.geom_cols[m%4]);
+    for (genvar s = 0; s < 2; s++) begin : g_spare
+      a_row_addr :
+      assert property (@(posedge clk) bus.repair[m].row_en[s] ? int'(bus.repair[m].row_addr[s]) < ROWS
+                                                              : bus.repair[m].row_addr[s] == '0);
+      a_col_addr :
+      assert property (@(posedge clk) bus.repair[m].col_en[s] ? int'(bus.repair[m].col_addr[s]) < COLS
+                                                              : bus.repair[m].col_addr[s] == '0);
+    end
+    a_reset : assert property (@(posedge clk) !bus.rst_n |-> bus.repair[m] == '0);
+  end
+
+  // --------------------------------------------------------------------------
   // Pin checks
   // --------------------------------------------------------------------------
 

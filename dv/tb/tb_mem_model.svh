@@ -430,6 +430,18 @@ class tb_mem_model;
     return "";
   endfunction
 
+  // Spare 1 of a kind holds an address that failed and only spare 0 of that
+  // kind is available, so spare 0 must not take that address
+  function bit hidden();
+    foreach (fails[f]) begin
+      if (applied.row_en[1] && row_avail[0] && !row_avail[1] && fails[f].row == applied.row_addr[1])
+        return 1;
+      if (applied.col_en[1] && col_avail[0] && !col_avail[1] && fails[f].col == applied.col_addr[1])
+        return 1;
+    end
+    return 0;
+  endfunction
+
   function bit [31:0] result_word(int code);
     return {8'h00, 8'(intermittent > 255 ? 255 : intermittent), 8'(solid > 255 ? 255 : solid),
             spare_failed, 1'b0, 3'(code)};

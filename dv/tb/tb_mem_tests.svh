@@ -62,6 +62,7 @@ class tb_mem_tests extends tb_src_tests;
     MAP_INTERMITTENT,
     MAP_DIAGONAL,
     MAP_DENSE,
+    MAP_WEAK_SPARE,
     MAP_KINDS
   } map_kind_e;
 
@@ -398,14 +399,15 @@ class tb_mem_tests extends tb_src_tests;
 
   function void add_fault(int memory, sw_mem_fault_pkg::fault_kind_e kind,
                           sw_mem_fault_pkg::cell_t victim,
-                          sw_mem_fault_pkg::cell_t aggressor = '{default: 0});
+                          sw_mem_fault_pkg::cell_t aggressor = '{sw_mem_fault_pkg::SPACE_MAIN, 0, 0, 0, 0},
+                          bit [31:0] pattern = 0);
     sw_mem_fault_pkg::fault_t fault;
     fault.kind = kind;
     fault.victim = victim;
     fault.value = rng.flip();
     fault.aggressor = aggressor;
     fault.rise = rng.flip();
-    fault.pattern = rng.next();
+    fault.pattern = (pattern != 0) ? pattern : rng.next();
     if (kind == sw_mem_fault_pkg::FAULT_INTERMITTENT && fault.pattern == 0) fault.pattern = 1;
     memory_state(memory).faults.push_back(fault);
   endfunction
@@ -532,6 +534,15 @@ class tb_mem_tests extends tb_src_tests;
           add_stuck(memory, fault_cell(sw_mem_fault_pkg::SPACE_MAIN, 0, start + i, i % cols));
       end
       MAP_DENSE: add_cells(memory, rng.range(8, 20));
+      MAP_WEAK_SPARE: begin
+        // A row that needs a spare row, and a cell of spare row 0 that
+        // starts to fail only after its eighth read, so it passes the spare
+        // test and fails the verify pass
+        add_row(memory, rng.range(0, rows - 1), cols);
+        add_fault(memory, sw_mem_fault_pkg::FAULT_INTERMITTENT,
+                  fault_cell(sw_mem_fault_pkg::SPACE_SPARE_ROW, 0, 0, rng.range(0, cols - 1)),
+                  '{sw_mem_fault_pkg::SPACE_MAIN, 0, 0, 0, 0}, 32'hFFFF_FF00);
+      end
       default: ;
     endcase
 
@@ -647,7 +658,19 @@ class tb_mem_tests extends tb_src_tests;
                     $sformatf("group %0d PROGRAM[%0d]", group, e));
   endtask
 
-  task automatic run_round(group_plan_t plans[GROUPS], input string what);
+  // Writes that a busy group must refuse without effect. The run's own
+  // checks show that the program, the selection and the ports are unchanged.
+  task automatic refuse_while_busy(group_plan_t plans[GROUPS]);
+    for (int g = 0; g < GROUPS; g++) begin
+      if (plans[g].select == 0) continue;
+      env.apb.write(bist_reg(g, BIST_PROGRAM), 32'h0000_0001, 1);
+      env.apb.write(bist_reg(g, BIST_MEM_SELECT), 32'h0, 1);
+      env.apb.write(bist_reg(g, BIST_CTRL), 32'h0000_0701, 1);
+      env.apb.write(bist_reg(g, BIST_REPAIR_WRITE), 32'h0001_0400, 1);
+    end
+  endtask
+
+  task automatic run_round(group_plan_t plans[GROUPS], input string what, bit refusals = 0);
     tb_mem_model models [int];
     longint      accesses_before[MEMS];
     longint      idle_before;
@@ -683,6 +706,7 @@ class tb_mem_tests extends tb_src_tests;
         order_seen[2 * plans[g].march.down[e] + plans[g].march.fast_col[e]]++;
       for (int b = 0; b < 4; b++) if (plans[g].backgrounds[b]) background_seen[b]++;
     end
+    if (refusals) refuse_while_busy(plans);
     for (int g = 0; g < GROUPS; g++) begin
       bit [31:0] status;
       if (plans[g].select == 0) continue;
@@ -728,6 +752,10 @@ class tb_mem_tests extends tb_src_tests;
     if (status[0] || !status[1] || status[2] != bad || status[12:8] != 5'(last) || status[19:16] != 0)
       log.error($sformatf("%s: group %0d STATUS %h, expected DONE, BAD %0b, MEMORY %0d", what, g,
                           status, bad, last));
+    env.apb.check(bist_reg(g, BIST_CTRL), (32'(plan.repeats) << 4) | (32'(plan.backgrounds) << 8),
+                  $sformatf("%s: group %0d CTRL", what, g));
+    env.apb.check(bist_reg(g, BIST_MEM_SELECT), plan.select,
+                  $sformatf("%s: group %0d MEM_SELECT", what, g));
     env.apb.check(bist_reg(g, BIST_FAILS), solid_total, $sformatf("%s: group %0d FAILS", what, g));
     env.apb.check(bist_reg(g, BIST_INTERMITTENTS), intermittent_total,
                   $sformatf("%s: group %0d INTERMITTENTS", what, g));
@@ -814,7 +842,7 @@ class tb_mem_tests extends tb_src_tests;
     if (result[2:0] <= 4) code_seen[result[2:0]]++;
     if (model.solid > 0) solid_seen++;
     if (model.intermittent > 0) intermittent_seen++;
-    if (expected_repair[m].row_en[1] && !model.row_avail[1] && model.row_avail[0]) hidden_seen++;
+    if (model.hidden()) hidden_seen++;
     summary[result[2:0] <= 4 ? result[2:0] : 0]++;
     expected_repair[m] = repair_now;
   endtask
@@ -882,7 +910,8 @@ class tb_mem_tests extends tb_src_tests;
                            plans[g].march.describe(), plans[g].repeats, plans[g].backgrounds,
                            plans[g].select));
       end
-      run_round(plans, $sformatf("round %0d", round));
+      run_round(plans, $sformatf("round %0d", round), round == 1);
+      for (int g = 0; g < GROUPS; g++) check_program(g, plans[g]);
     end
     report_cover("mem_march");
     if (order_seen[0] == 0 || order_seen[3] == 0 && order_seen[2] == 0)
@@ -922,7 +951,7 @@ class tb_mem_tests extends tb_src_tests;
   task automatic mem_corners();
     group_plan_t plans[GROUPS];
     map_kind_e   kinds[$] = '{MAP_BAD_SPARE_ROW, MAP_PLUS_ONE, MAP_ENABLED_FAILS, MAP_HIDDEN,
-                              MAP_BAD_CROSSING, MAP_EXACT, MAP_BAD_SPARE_COL, MAP_PLUS_ONE};
+                              MAP_BAD_CROSSING, MAP_EXACT, MAP_BAD_SPARE_COL, MAP_WEAK_SPARE};
     int          built_unrepairable[$];
     int          next = 0;
     mem_power_up();
@@ -950,6 +979,7 @@ class tb_mem_tests extends tb_src_tests;
     report_cover("mem_corners");
     if (code_seen[MEM_UNREPAIRABLE] == 0) log.error("mem_corners: no memory ended UNREPAIRABLE");
     if (code_seen[MEM_REPAIRED] == 0) log.error("mem_corners: no memory ended REPAIRED");
+    if (code_seen[MEM_VERIFY_FAIL] == 0) log.error("mem_corners: no memory ended VERIFY_FAIL");
   endtask
 
   // --------------------------------------------------------------------------
@@ -1018,7 +1048,7 @@ class tb_mem_tests extends tb_src_tests;
                     (32'(plans[g].backgrounds) << 8) | 32'h1);
 
     // Into the spare test, the main test or the repair of the first memory
-    env.wait_cycles(rng.range(500, 4000));
+    env.wait_cycles(rng.range(500, 15000));
     env.apb.read(bist_reg(0, BIST_STATUS), status);
     if (!status[0]) log.error("group 0 not busy when the reset comes");
     log.note($sformatf("reset in phase %0d of memory %0d", status[19:16], status[12:8]));
@@ -1054,6 +1084,10 @@ class tb_mem_tests extends tb_src_tests;
                       $sformatf("group %0d PROGRAM[%0d] after reset", g, e));
     end
 
+    for (int m = 0; m < MEMS; m++)
+      if (memory_state(m).accesses != frozen[m])
+        log.error($sformatf("memory %0d accessed after the reset without a run", m));
+
     // The whole run again from the contents the reset left, the enabled
     // spare now gone
     run_round(plans, "after reset");
@@ -1087,7 +1121,7 @@ class tb_mem_tests extends tb_src_tests;
     report_cover("mem_campaign");
     foreach (kind_seen[k]) begin
       map_kind_e kind = map_kind_e'(k);
-      log.note($sformatf("%-20s %4d maps, %4d repairable, %4d repaired", kind.name(), kind_seen[k],
+      log.note($sformatf("%s: %0d maps, %0d repairable, %0d repaired", kind.name(), kind_seen[k],
                          kind_repairable[k], kind_repaired[k]));
     end
     rate = (repairable_maps == 0) ? 0.0 : 100.0 * repaired_maps / repairable_maps;
@@ -1096,8 +1130,14 @@ class tb_mem_tests extends tb_src_tests;
     if (repairable_maps == 0) log.error("mem_campaign: no repairable map");
     if (rate < 99.0) log.error($sformatf("mem_campaign: repair rate %.2f%% below 99%%", rate));
     if (unsafe_maps != 0) log.error($sformatf("mem_campaign: %0d unsafe repairs", unsafe_maps));
-    for (int c = MEM_CLEAN; c <= MEM_UNREPAIRABLE; c++)
+    for (int c = MEM_CLEAN; c <= MEM_VERIFY_FAIL; c++)
       if (code_seen[c] == 0) log.error($sformatf("mem_campaign: no %s result", mem_result_name(c)));
+    for (int i = 0; i < 4; i++) begin
+      if (order_seen[i] == 0) log.error($sformatf("mem_campaign: address order %0d not used", i));
+      if (background_seen[i] == 0) log.error($sformatf("mem_campaign: background %0d not used", i));
+    end
+    if (intermittent_seen == 0) log.error("mem_campaign: no intermittent fail");
+    if (hidden_seen == 0) log.error("mem_campaign: no spare hidden behind an enabled one");
   endtask
 
 endclass

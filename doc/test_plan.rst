@@ -150,13 +150,14 @@ Interface Specification.
      - ``c_src_refetch``, ``c_src_hold``, ``c_src_check_limit``,
        ``c_src_resp_limit``, ``c_src_refused``, ``c_src_abort``
    * - Redundancy analysis (17)
-     - ``mem_smoke``
+     - ``mem_smoke``, ``mem_march``, ``mem_corners``, ``mem_campaign``
      - ``bira``, ``bist``
-     - ``c_bist_run_done``
+     - ``c_bist_run_done`` and the testbench points of section 2.1
    * - Memory test and repair (18)
-     - ``mem_smoke``
+     - ``mem_smoke``, ``mem_march``, ``mem_confirm``, ``mem_corners``,
+       ``mem_soft_repair``, ``mem_reset``, ``mem_campaign``
      - ``bist``, ``ram``
-     - ``c_bist_run_done``
+     - ``c_bist_run_done`` and the testbench points of section 2.1
    * - Fuse controller and power-up load (19)
      - ``mem_smoke`` and every test, as each reset release loads the image
      - ``fuse``
@@ -164,7 +165,169 @@ Interface Specification.
 
 The efficiency target and the bit-error campaign are measured by
 ``make efficiency`` and ``make campaign`` on the large build. The repair rate
-of the redundancy analysis is measured by ``make bira-rate``.
+of the redundancy analysis is measured by ``make bira-rate`` in its unit
+testbench and by ``make mem-campaign`` at the top level.
+
+2.1 Memory Path
+---------------
+
+The memory path is checked at the top level against the reference model
+``tb_mem_model`` (``dv/tb/tb_mem_model.svh``), which is written from sections
+17 and 18 of the Interface Specification. When a run starts, the test takes a
+copy of the testbench model of every selected memory. The reference model
+replays the operation stream of the run on that copy: the spare test of the
+four spare regions, the main test through the current repair with the two
+operations behind every failing read and the confirmation steps of section
+18.6, and the verify pass through the repair that the design chose. From
+this it predicts the failed spares, the solid and intermittent fails and the
+result of each memory.
+
+Repairability is decided by the model's own exhaustive search. It tries
+every placement of the available spare column groups, and for each every
+placement of the available spare rows on the rows still failing. A failing
+address counts as covered when the new repair moves it to another word, so a
+lower-numbered spare hidden behind an enabled one (section 17.8) covers
+nothing. The repair that the design chose is checked against the rules of
+section 17.6: only available spares, at least one, each on an address that
+failed, and every failing address covered.
+
+After every run the test compares, for each group, RESULT and REPAIR of
+every memory, FAILS, INTERMITTENTS, SUMMARY, STATUS and IRQ_STATUS, and the
+repair ports of all memories. It also compares the contents and the read
+count of every word of each tested memory with the model's copy, and the
+number of accesses, so the whole operation stream is checked. Memories
+outside the run must see no access and no nonzero request with ``en`` low.
+
+The memory model ``sw_mem_model`` (``dv/common/sw_mem_model.sv``) holds the
+features listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Model
+   * - Geometry
+     - Rows and column groups of the memory's geometry class, 16-bit words
+   * - Spares
+     - Two spare rows, two spare column groups and their four crossings,
+       addressed directly in spare-test mode
+   * - Repair port
+     - Enabled spares replace their row or column group, the crossing is
+       read where both hold the address, and the higher-numbered spare wins
+   * - Faults
+     - Stuck-at, transition, coupling (an aggressor transition forces the
+       victim) and intermittent (a 32-bit pattern selects the failing reads),
+       in main cells, spare rows, spare column groups and crossings
+   * - Checks
+     - Main addresses outside the geometry, spare words outside it and an
+       undefined ``spare_sel`` are errors. Accesses and nonzero requests with
+       ``en`` low are counted for the tests
+
+The tests draw fault maps from the kinds in the table. A map is placed on a
+memory with 2 or 4 column groups, and in the random tests 30% of the maps
+also get an enabled spare without faults through REPAIR_WRITE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Kind
+     - Faults
+   * - Clean, sparse, dense
+     - None, 1 to 4 or 8 to 20 stuck-at cells
+   * - Full rows, full column groups, diagonal
+     - 1 or 2 rows failing in every group, 1 or 2 groups failing in 3 to 8
+       rows, 3 to 6 cells on a diagonal
+   * - Exactly the spares
+     - Two full rows and two groups failing in 4 rows each
+   * - Spares plus one
+     - Three rows failing in 3 groups each, or with 2 groups, three rows
+       and both spare column groups failing. Built unrepairable
+   * - Failing spare row, spare column group or crossing
+     - A stuck-at cell in the spare, with 1 to 3 main cells
+   * - Enabled spare that now fails
+     - A spare enabled through REPAIR_WRITE with a stuck-at cell on a word
+       that the main test reads through it
+   * - Hidden spare
+     - Spare row 1 enabled on a row and failing in every group, so that
+       only spare row 0 is available and may not take that row
+   * - Weak spare
+     - A full row and a cell of spare row 0 that fails from its ninth read,
+       so it passes the spare test and fails the verify pass
+   * - Transition, coupling, intermittent
+     - 1 to 3 faults of the kind in main cells
+
+The tests are listed below. Each runs on both builds with seed 1, except
+``mem_campaign``, which runs on the small build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Content
+   * - ``mem_march``
+     - Three runs of every group, each on a memory with 2 and one with 4
+       column groups and random fault maps, with random consistent March
+       programs in both directions and both address orders, 1 or 2 random
+       backgrounds and R from 0 to 3. The first run adds a memory with 8
+       column groups in each group with a two-operation program. PROGRAM
+       is read back, with a count of 7 stored as 6
+   * - ``mem_confirm``
+     - March C- on intermittent, coupling and transition maps, with R of 0,
+       7, 1 and 4 (two groups) or 0 to 7 (eight groups)
+   * - ``mem_corners``
+     - March C- on a failing spare row, spare column group and crossing,
+       spares plus one, exactly the spares, an enabled spare that now
+       fails, a hidden spare and a weak spare, each on memories with 2 and 4
+       column groups in two runs
+   * - ``mem_soft_repair``
+     - Repairable maps repaired in a first run, read clean behind the kept
+       repair in a second, and failing again once REPAIR_WRITE has disabled
+       the spares
+   * - ``mem_reset``
+     - ``rst_n`` during a run. No memory access in reset, every spare
+       disabled, the BIST registers at reset values, a register read in
+       the first cycle after the release, and a full run afterwards
+   * - ``mem_campaign``
+     - Random maps of every kind but clean on 16 memories per run until 600
+       maps with fails, with a four-operation March program in random
+       orders, one random background and R from 0 to 2. Prints the line
+       ``MEM_REPAIR_RATE: <repaired>/<repairable> = <percent>%``
+
+A map counts as repaired when the design enabled spares that pass the
+checks above. A repair is unsafe when those checks fail, or when RESULT is
+REPAIRED while the model's verify pass fails. ``mem_campaign`` fails when
+the share of repairable maps that were repaired is below 99%, or when any
+repair is unsafe. In the other tests every repairable map left unrepaired is
+an error, because the allocation of section 17.5 is exhaustive.
+
+The tests count the testbench cover points below and fail when one they
+require was not hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Point
+     - Required by
+   * - Results CLEAN, REPAIRED, UNREPAIRABLE and VERIFY_FAIL
+     - ``mem_campaign`` (all four), ``mem_corners`` (the last three)
+   * - Each of the four address orders (direction and fast index)
+     - ``mem_campaign``, ``mem_march`` (ascending and descending)
+   * - Each of the four backgrounds
+     - ``mem_campaign``
+   * - Solid and intermittent fails
+     - ``mem_confirm``, ``mem_campaign`` (intermittent)
+   * - A spare hidden behind an enabled spare of higher index
+     - ``mem_campaign``
+
+The top-level testbench asserts on every repair port that an enabled spare
+holds an address inside its memory's geometry, that a disabled spare holds
+address zero, and that every spare is disabled while ``rst_n`` is low. The
+test compares every port with the records that it expects, from REPAIR_WRITE
+and from the checked repairs of the analysis.
 
 3 Cover Points
 ==============

@@ -2168,7 +2168,9 @@ at the start. The steps for one memory are listed below.
    spare row region has one row and the memory's column groups followed by
    its two crossings. A spare column group region has the memory's rows
    followed by its two crossings. Every miscompare marks the spare of its
-   region as failed, so a bad crossing fails both of its spares.
+   region as failed, so a bad crossing fails both of its spares. Each region
+   runs the program over every selected background before the next region
+   starts.
 2. Main test. The analysis is started with the current repair of the memory
    and the spares that are neither enabled nor failed. The program then runs
    over the main array through the repair port, with every confirmed fail
@@ -2203,7 +2205,8 @@ The controller then runs these steps at the failing address:
    operation after the failing read.
 
 The fail is solid when every repetition had a miscompare, and when R is
-zero. Otherwise it is intermittent. Both kinds go to the analysis, one fail
+zero. Otherwise it is intermittent. A repetition has a miscompare when any
+of its reads miscompares. Both kinds go to the analysis, one fail
 per failing read, and they are counted separately. Each confirmed fail adds
 R x (ops + 1) + 7 cycles to the run, where ops is the operation count of the
 element. The repeated operations can trigger further faults at the failing

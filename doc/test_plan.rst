@@ -255,6 +255,9 @@ also get an enabled spare without faults through REPAIR_WRITE.
    * - Weak spare
      - A full row and a cell of spare row 0 that fails from its ninth read,
        so it passes the spare test and fails the verify pass
+   * - Late crossing
+     - A crossing that fails only on its sixth read, which with March C-
+       and two backgrounds falls in the spare row region, and one main cell
    * - Transition, coupling, intermittent
      - 1 to 3 faults of the kind in main cells
 
@@ -276,7 +279,9 @@ The tests are listed below. Each runs on both builds with seed 1, except
        is read back, with a count of 7 stored as 6
    * - ``mem_confirm``
      - March C- on intermittent, coupling and transition maps, with R of 0,
-       7, 1 and 4 (two groups) or 0 to 7 (eight groups)
+       7, 1 and 4 (two groups) or 0 to 7 (eight groups), and a late crossing
+       under two backgrounds, which shows the order of regions and
+       backgrounds in the spare test
    * - ``mem_corners``
      - March C- on a failing spare row, spare column group and crossing,
        spares plus one, exactly the spares, an enabled spare that now
@@ -291,7 +296,7 @@ The tests are listed below. Each runs on both builds with seed 1, except
        disabled, the BIST registers at reset values, a register read in
        the first cycle after the release, and a full run afterwards
    * - ``mem_campaign``
-     - Random maps of every kind but clean on 16 memories per run until 600
+     - Random maps of every kind but clean on 16 memories per run until 1000
        maps with fails, with a four-operation March program in random
        orders, one random background and R from 0 to 2. Prints the line
        ``MEM_REPAIR_RATE: <repaired>/<repairable> = <percent>%``

@@ -63,6 +63,7 @@ class tb_mem_tests extends tb_src_tests;
     MAP_DIAGONAL,
     MAP_DENSE,
     MAP_WEAK_SPARE,
+    MAP_LATE_CROSSING,
     MAP_KINDS
   } map_kind_e;
 
@@ -399,7 +400,8 @@ class tb_mem_tests extends tb_src_tests;
 
   function void add_fault(int memory, sw_mem_fault_pkg::fault_kind_e kind,
                           sw_mem_fault_pkg::cell_t victim,
-                          sw_mem_fault_pkg::cell_t aggressor = '{sw_mem_fault_pkg::SPACE_MAIN, 0, 0, 0, 0},
+                          sw_mem_fault_pkg::cell_t aggressor =
+                              '{sw_mem_fault_pkg::SPACE_MAIN, 0, 0, 0, 0},
                           bit [31:0] pattern = 0);
     sw_mem_fault_pkg::fault_t fault;
     fault.kind = kind;
@@ -534,6 +536,15 @@ class tb_mem_tests extends tb_src_tests;
           add_stuck(memory, fault_cell(sw_mem_fault_pkg::SPACE_MAIN, 0, start + i, i % cols));
       end
       MAP_DENSE: add_cells(memory, rng.range(8, 20));
+      MAP_LATE_CROSSING: begin
+        // A crossing that fails only on its sixth read. With March C- and
+        // two backgrounds that read comes from the spare row region, because
+        // each region runs every background before the next region starts.
+        add_fault(memory, sw_mem_fault_pkg::FAULT_INTERMITTENT,
+                  fault_cell(sw_mem_fault_pkg::SPACE_CROSS, rng.range(0, 3), 0, 0),
+                  '{sw_mem_fault_pkg::SPACE_MAIN, 0, 0, 0, 0}, 32'h0000_0020);
+        add_cells(memory, 1);
+      end
       MAP_WEAK_SPARE: begin
         // A row that needs a spare row, and a cell of spare row 0 that
         // starts to fail only after its eighth read, so it passes the spare
@@ -935,7 +946,12 @@ class tb_mem_tests extends tb_src_tests;
         add_memory(plans, pick(g, 3, 0), MAP_INTERMITTENT, 0, unused);
         add_memory(plans, pick(g, 3, 1), MAP_INTERMITTENT, 0, unused);
         add_memory(plans, pick(g, 3, 2), MAP_COUPLING, 0, unused);
-        add_memory(plans, pick(g, 3, 3), MAP_TRANSITION, 0, unused);
+        if (round == 0 && g == 0) begin
+          plans[g].backgrounds = 4'b0011;
+          add_memory(plans, pick(g, 3, 3), MAP_LATE_CROSSING, 0, unused);
+        end else begin
+          add_memory(plans, pick(g, 3, 3), MAP_TRANSITION, 0, unused);
+        end
       end
       run_round(plans, $sformatf("round %0d", round));
     end
@@ -1104,7 +1120,7 @@ class tb_mem_tests extends tb_src_tests;
     int          target;
     int          round = 0;
     real         rate;
-    if (!$value$plusargs("MAPS=%d", target)) target = 600;
+    if (!$value$plusargs("MAPS=%d", target)) target = 1000;
     strict = 0;
     mem_power_up();
     while (maps < target) begin

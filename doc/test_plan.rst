@@ -192,11 +192,12 @@ section 17.6: only available spares, at least one, each on an address that
 failed, and every failing address covered.
 
 After every run the test compares, for each group, RESULT and REPAIR of
-every memory, FAILS, INTERMITTENTS, SUMMARY, STATUS and IRQ_STATUS, and the
-repair ports of all memories. It also compares the contents and the read
-count of every word of each tested memory with the model's copy, and the
-number of accesses, so the whole operation stream is checked. Memories
-outside the run must see no access and no nonzero request with ``en`` low.
+every memory, CTRL, MEM_SELECT, FAILS, INTERMITTENTS, SUMMARY, STATUS and
+IRQ_STATUS, and the repair ports of all memories. It also compares the
+number of accesses of each tested memory, and the contents and read count of
+every word, with the model's copy. The order of the accesses is checked only
+through these. Memories outside the run must see no access, and no memory
+may see a nonzero request with ``en`` low.
 
 The memory model ``sw_mem_model`` (``dv/common/sw_mem_model.sv``) holds the
 features listed below.
@@ -224,9 +225,11 @@ features listed below.
        undefined ``spare_sel`` are errors. Accesses and nonzero requests with
        ``en`` low are counted for the tests
 
-The tests draw fault maps from the kinds in the table. A map is placed on a
-memory with 2 or 4 column groups, and in the random tests 30% of the maps
-also get an enabled spare without faults through REPAIR_WRITE.
+The tests draw fault maps from the kinds in the table. The maps are placed on
+memories with 2 or 4 column groups, except one sparse map per group on a
+memory with 8 column groups in ``mem_march``. In ``mem_march`` and
+``mem_campaign`` 30% of the maps also get an enabled spare without faults
+through REPAIR_WRITE.
 
 .. list-table::
    :header-rows: 1

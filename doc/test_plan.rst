@@ -91,11 +91,12 @@ Interface Specification.
      - ``node``
      - ``c_fail_log_full``, ``c_clear_with_commit``
    * - Egress frames, status header and records (10)
-     - ``basic``, ``review_b``, ``random``
+     - ``basic``, ``review_b``, ``random``, ``resp_window_3w2``,
+       ``resp_window_pmax``, ``resp_one_packet``, ``resp_record_queue_full``
      - ``egress``
      - ``c_end_held_by_egress``, ``c_record_queue_full``
    * - Slot map banks, validation and banks in use (5)
-     - ``join_leave``, ``bank_errors``
+     - ``join_leave``, ``bank_errors``, ``resp_join_3w2``, ``resp_join_pmax``
      - ``regs``
      - ``c_bank_write_in_use``, ``c_bank_write_at_accept``,
        ``c_commit_refused``, ``c_bank_err_plen``, ``c_bank_err_patlen``,
@@ -122,12 +123,15 @@ Interface Specification.
      - ``c_invalidate``, ``c_suppressed``, ``c_abandoned``
    * - Capture window and handshake timeout (8.3, 8.4)
      - ``timeout_never``, ``timeout_late``, ``timeout_late_fall``,
-       ``dr1_packet_w``, ``dr1_short``, ``review_d``
+       ``dr1_packet_w``, ``dr1_short``, ``review_d``, ``resp_window_3w2``,
+       ``resp_window_pmax``
      - ``node``, ``seq``
      - ``c_capture``, ``c_capture_timeout``, ``c_timeout_ack_rise``,
        ``c_timeout_ack_fall``
    * - Throughput, overrun and skips (8.5)
-     - ``overrun``, ``review_d``, ``dr3_compare_loss``, ``efficiency``
+     - ``overrun``, ``review_d``, ``dr3_compare_loss``, ``efficiency``,
+       ``resp_overrun_stream``, ``resp_overrun_compare``,
+       ``resp_short_frames_stall``
      - ``seq``
      - ``c_overrun``, ``c_skip``, ``c_run_waits_input``
    * - Resets (11, 14.8, 16.7)
@@ -151,21 +155,345 @@ Interface Specification.
      - ``c_src_refetch``, ``c_src_hold``, ``c_src_check_limit``,
        ``c_src_resp_limit``, ``c_src_refused``, ``c_src_abort``
    * - Redundancy analysis (17)
-     - ``mem_smoke``
+     - ``mem_smoke``, ``mem_march``, ``mem_corners``, ``mem_campaign``
      - ``bira``, ``bist``
-     - ``c_bist_run_done``
+     - ``c_bist_run_done`` and the testbench points of section 2.1
    * - Memory test and repair (18)
-     - ``mem_smoke``
+     - ``mem_smoke``, ``mem_march``, ``mem_confirm``, ``mem_corners``,
+       ``mem_soft_repair``, ``mem_reset``, ``mem_campaign``
      - ``bist``, ``ram``
-     - ``c_bist_run_done``
+     - ``c_bist_run_done`` and the testbench points of section 2.1
    * - Fuse controller and power-up load (19)
-     - ``mem_smoke`` and every test, as each reset release loads the image
+     - ``fuse_*`` and ``powerup`` (section 2.1), ``mem_smoke``, and every
+       test, as each reset release loads the image
      - ``fuse``
      - ``c_power_up_load``
 
+The response path tests (``resp_*``) run on both builds with the cores
+acknowledging at A_MAX unless the table says otherwise. The scoreboard checks that every delivered beat leaves
+``pkt_out`` once and in order, with the modelled response bits in owned
+positions and the ingress bits elsewhere, and that every record appears in
+exactly one status header. The table lists the stimulus of each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus
+   * - ``resp_window_3w2``, ``resp_window_pmax``
+     - Patterns of frames of at least 256 beats at P = 3W/2 and at P = P_MAX,
+       back to back without idle beats, slots spread to the end of the packet
+   * - ``resp_one_packet``
+     - Patterns of one-packet frames with and without empty frames between
+       them, and one-packet patterns, each with T_W idle beats after the
+       LAST frame
+   * - ``resp_overrun_stream``, ``resp_overrun_compare``
+     - Single-frame patterns at P = W without idle beats ahead of a two-frame
+       pattern, with one core lowering ``capture_ack`` after T_TO, then
+       patterns that keep the idle-beat rule. Packets left unshifted are
+       found by a marker chain and checked bit by bit.
+   * - ``resp_join_3w2``, ``resp_join_pmax``
+     - Patterns that alternate between the banks without idle beats, with
+       nodes joining, leaving and moving offset, and bank 0 rewritten while
+       bank 1 runs
+   * - ``resp_short_frames_stall``
+     - Sixty one-packet patterns at P = W without idle beats, then the idle
+       beats owed and patterns that keep the rule. Every burst frame must be
+       captured or reported with OVR.
+   * - ``resp_record_queue_full``
+     - Empty frames, a fifth of them with CRC errors, queued behind capture
+       windows and paced so that at most 16 final records can wait (17 in
+       the large build for a record that becomes final three or more cycles
+       after its CRC beat)
+
+``resp_short_frames_stall`` fails on the large build and is listed in
+``dv/known_failures.list``. ``resp_record_queue_full`` passes on both builds
+and has not been seen to place a record at a full record queue in the cycle
+of a header, because the time from a CRC beat to its record becoming final is
+not specified and is not measured at the ports.
+
 The efficiency target and the bit-error campaign are measured by
 ``make efficiency`` and ``make campaign`` on the large build. The repair rate
-of the redundancy analysis is measured by ``make bira-rate``.
+of the redundancy analysis is measured by ``make bira-rate`` in its unit
+testbench and by ``make mem-campaign`` at the top level.
+
+2.1 Memory Path
+---------------
+
+The memory path is checked at the top level against the reference model
+``tb_mem_model`` (``dv/tb/tb_mem_model.svh``), which is written from sections
+17 and 18 of the Interface Specification. When a run starts, the test takes a
+copy of the testbench model of every selected memory. The reference model
+replays the operation stream of the run on that copy: the spare test of the
+four spare regions, the main test through the current repair with the two
+operations behind every failing read and the confirmation steps of section
+18.6, and the verify pass through the repair that the design chose. From
+this it predicts the failed spares, the solid and intermittent fails and the
+result of each memory.
+
+Repairability is decided by the model's own exhaustive search. It tries
+every placement of the available spare column groups, and for each every
+placement of the available spare rows on the rows still failing. A failing
+address counts as covered when the new repair moves it to another word, so a
+lower-numbered spare hidden behind an enabled one (section 17.8) covers
+nothing. The repair that the design chose is checked against the rules of
+section 17.6: only available spares, at least one, each on an address that
+failed, and every failing address covered.
+
+After every run the test compares, for each group, RESULT and REPAIR of
+every memory, CTRL, MEM_SELECT, FAILS, INTERMITTENTS, SUMMARY, STATUS and
+IRQ_STATUS, and the repair ports of all memories. It also compares the
+number of accesses of each tested memory, and the contents and read count of
+every word, with the model's copy. The order of the accesses is checked only
+through these. Memories outside the run must see no access, and no memory
+may see a nonzero request with ``en`` low.
+
+The memory model ``sw_mem_model`` (``dv/common/sw_mem_model.sv``) holds the
+features listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Model
+   * - Geometry
+     - Rows and column groups of the memory's geometry class, 16-bit words
+   * - Spares
+     - Two spare rows, two spare column groups and their four crossings,
+       addressed directly in spare-test mode
+   * - Repair port
+     - Enabled spares replace their row or column group, the crossing is
+       read where both hold the address, and the higher-numbered spare wins
+   * - Faults
+     - Stuck-at, transition, coupling (an aggressor transition forces the
+       victim) and intermittent (a 32-bit pattern selects the failing reads),
+       in main cells, spare rows, spare column groups and crossings
+   * - Checks
+     - Main addresses outside the geometry, spare words outside it and an
+       undefined ``spare_sel`` are errors. Accesses and nonzero requests with
+       ``en`` low are counted for the tests
+
+The tests draw fault maps from the kinds in the table. The maps are placed on
+memories with 2 or 4 column groups, except one sparse map per group on a
+memory with 8 column groups in ``mem_march``. In ``mem_march`` and
+``mem_campaign`` 30% of the maps also get an enabled spare without faults
+through REPAIR_WRITE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Kind
+     - Faults
+   * - Clean, sparse, dense
+     - None, 1 to 4 or 8 to 20 stuck-at cells
+   * - Full rows, full column groups, diagonal
+     - 1 or 2 rows failing in every group, 1 or 2 groups failing in 3 to 8
+       rows, 3 to 6 cells on a diagonal
+   * - Exactly the spares
+     - Two full rows and two groups failing in 4 rows each
+   * - Spares plus one
+     - Three rows failing in 3 groups each, or with 2 groups, three rows
+       and both spare column groups failing. Built unrepairable
+   * - Failing spare row, spare column group or crossing
+     - A stuck-at cell in the spare, with 1 to 3 main cells
+   * - Enabled spare that now fails
+     - A spare enabled through REPAIR_WRITE with a stuck-at cell on a word
+       that the main test reads through it
+   * - Hidden spare
+     - Spare row 1 enabled on a row and failing in every group, so that
+       only spare row 0 is available and may not take that row
+   * - Weak spare
+     - A full row and a cell of spare row 0 that fails from its ninth read,
+       so it passes the spare test and fails the verify pass
+   * - Late crossing
+     - A crossing that fails only on its sixth read, which with March C-
+       and two backgrounds falls in the spare row region, and one main cell
+   * - Transition, coupling, intermittent
+     - 1 to 3 faults of the kind in main cells
+
+The tests are listed below. Each runs on both builds with seed 1, except
+``mem_campaign``, which runs on the small build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Content
+   * - ``mem_march``
+     - Three runs of every group, each on a memory with 2 and one with 4
+       column groups and random fault maps, with random consistent March
+       programs in both directions and both address orders, 1 or 2 random
+       backgrounds and R from 0 to 3. The first run adds a memory with 8
+       column groups in each group with a two-operation program. PROGRAM
+       is read back, with a count of 7 stored as 6
+   * - ``mem_confirm``
+     - March C- on intermittent, coupling and transition maps, with R of 0,
+       7, 1 and 4 (two groups) or 0 to 7 (eight groups), and a late crossing
+       under two backgrounds, which shows the order of regions and
+       backgrounds in the spare test
+   * - ``mem_corners``
+     - March C- on a failing spare row, spare column group and crossing,
+       spares plus one, exactly the spares, an enabled spare that now
+       fails, a hidden spare and a weak spare, each on memories with 2 and 4
+       column groups in two runs
+   * - ``mem_soft_repair``
+     - Repairable maps repaired in a first run, read clean behind the kept
+       repair in a second, and failing again once REPAIR_WRITE has disabled
+       the spares
+   * - ``mem_reset``
+     - ``rst_n`` during a run. No memory access in reset, every spare
+       disabled, the BIST registers at reset values, a register read in
+       the first cycle after the release, and a full run afterwards
+   * - ``mem_campaign``
+     - Random maps of every kind but clean on 16 memories per run until 1000
+       maps with fails, with a four-operation March program in random
+       orders, one random background and R from 0 to 2. Prints the line
+       ``MEM_REPAIR_RATE: <repaired>/<repairable> = <percent>%``
+
+A map counts as repaired when the design enabled spares that pass the
+checks above. A repair is unsafe when those checks fail, or when RESULT is
+REPAIRED while the model's verify pass fails. ``mem_campaign`` fails when
+the share of repairable maps that were repaired is below 99%, or when any
+repair is unsafe. In the other tests every repairable map left unrepaired is
+an error, because the allocation of section 17.5 is exhaustive.
+
+The tests count the testbench cover points below and fail when one they
+require was not hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Point
+     - Required by
+   * - Results CLEAN, REPAIRED, UNREPAIRABLE and VERIFY_FAIL
+     - ``mem_campaign`` (all four), ``mem_corners`` (the last three)
+   * - Each of the four address orders (direction and fast index)
+     - ``mem_campaign``, ``mem_march`` (ascending and descending)
+   * - Each of the four backgrounds
+     - ``mem_campaign``
+   * - Solid and intermittent fails
+     - ``mem_confirm``, ``mem_campaign`` (intermittent)
+   * - A spare hidden behind an enabled spare of higher index
+     - ``mem_campaign``
+
+The top-level testbench asserts on every repair port that an enabled spare
+holds an address inside its memory's geometry, that a disabled spare holds
+address zero, and that every spare is disabled while ``rst_n`` is low. The
+test compares every port with the records that it expects, from REPAIR_WRITE
+and from the checked repairs of the analysis.
+
+2.2 Fuse Controller at the Top Level
+------------------------------------
+
+The top-level fuse tests drive the fuse controller through the eFuse port,
+the APB4 port and the TAP, and check every repair port of the build. The eFuse
+model ``sw_efuse_model`` keeps its bits across resets, and bits only go from 0
+to 1. It answers a read exactly L cycles after the read is taken, with L set
+by the test from 1 to 150. A burn takes a set-up time and a time per blown
+bit, both set by the test. Chosen bits can fail to blow or read inverted, and
+a burn can be cut after a given number of its bits, after which the test
+resets the design. A burn of a word that already holds a blown bit, an
+address outside the array and a read and burn in one request fail the run.
+
+Expected values come from the testbench's own image builder and loader
+(``tb_fuse_image``), written from the Interface Specification, sections
+19.1 and 19.2. The builder encodes the SEC-DED words, the CRC-32C and the
+records of each insertion. The loader runs the load rules on the array as the
+eFuse model returns it and gives the repair port of every memory, the
+failure flag, the ERRORS and LOAD_INFO counters, the first free word and the
+number of reads of every word. After each load the test compares all of
+these with the design.
+
+After a programming run the test checks the whole array. Words outside the
+new insertion are unchanged, both copies of the insertion are equal and clean
+codewords, and the header holds TYPE, MARKER, COUNT, zero reserved bits and
+the CRC of the data words. The data words hold exactly the collected spares
+that the last good load did not hold, with the second record zero in a last
+word of one record. The order of the records within the insertion is not
+checked, because the collect takes the streams of all groups at once and the
+specification does not fix the order in which they interleave.
+
+The table lists the tests. Each runs on both builds with seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ``fuse_clean``
+     - Two insertions, read latency 1 to 24, a software load, raw readback
+       of every word over APB4 and of two words over the TAP
+     - Loads match the reference, LOAD_DONE interrupt, LOAD with PROGRAM
+       refused, raw words equal the array
+   * - ``fuse_single_errors``
+     - One bit error in every used word, copy A and copy B in alternate words
+     - All records applied, no word of copy B read
+   * - ``fuse_double_one_copy``
+     - Double errors in two words of copy A
+     - Copy B read once at each of those words, all records applied
+   * - ``fuse_double_both``
+     - Double errors in the same word of both copies
+     - No record applied, ``repair_fail``, LOAD_FAIL interrupt on ``irq``,
+       PROGRAM refused and nothing burned
+   * - ``fuse_blank``
+     - Blank array, read latency 1 to 150
+     - H words read, nothing applied, no flag
+   * - ``fuse_zero_record``
+     - A record for memory 0, spare row 0, address 0, then a second
+       insertion from register records
+     - Memory 0 repaired alone, second insertion at word 2, both restored
+   * - ``fuse_weak_bits``
+     - TYPE of copy A's header fails to blow, copy A's first data word fails
+       to blow, the same data word fails in both copies
+     - One word corrected on read-back, retry with copy B, PROGRAM_FAIL with
+       no header and nothing applied
+   * - ``fuse_program_cut``
+     - A run of three new records cut at every burn (data words of copy A,
+       then of copy B, header A, header B), once after a random number of
+       bits and once after all of them, then a reset
+     - The next load matches the reference, applies the insertion whole or
+       not at all without a flag, and a repeated run is restored
+   * - ``fuse_merge``
+     - A BIST repair and a register record programmed, then a second BIST
+       repair in the last group and a held spare moved to a new address
+     - Second insertion at the first free word, the held spare not written
+       again, both insertions restored, headers read back over the TAP
+   * - ``fuse_load_reset``
+     - Six resets at random cycles of a load, an APB4 read in the first
+       cycle after each
+     - Repair ports clear in reset, BUSY set after it, the final load
+       matches the reference
+   * - ``fuse_header_noise``
+     - Three insertions, three or four bit errors in one header word of
+       copy A, copy B or both (24 trials on the large build, 32 on the small)
+     - No record applied that a good header does not cover, no insertion
+       in part, no insertion lost without ``repair_fail``, at most the
+       array's word count read, result equal to the reference
+   * - ``powerup``
+     - A full image of one record in each of 2 x (H - 1) memories at read
+       latency 150, with copy A clean and with copy A uncorrectable in
+       every word
+     - Every repair port matches the reference when ``repair_done`` rises,
+       within 12,000 cycles of the release of ``rst_n``
+
+``make powerup`` runs ``powerup`` on the large build and prints the slower of
+its two images as ``POWERUP:``. It measured 9,954 cycles with copy A
+uncorrectable in every word (64 reads) and 5,058 cycles with copy A clean (32
+reads), against the target of 12,000 cycles. A full image holds 62 records,
+so it repairs 62 of the 256 memories of the large build.
+
+On the large build ``fuse_header_noise`` fails and is listed in
+``dv/known_failures.list``. A header word that is uncorrectable in copy A and
+miscorrected to a data word in copy B is skipped, so its insertion is lost
+without ``repair_fail``. The reference loader, which follows the load rules
+as written, loses it too.
 
 3 Cover Points
 ==============

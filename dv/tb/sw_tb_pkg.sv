@@ -15,6 +15,7 @@ package sw_tb_pkg;
   `include "../common/sw_tap_driver.svh"
   `include "tb_tap.svh"
   `include "tb_model.svh"
+  `include "tb_fuse_image.svh"
 
   typedef class tb_src;
 
@@ -23,6 +24,7 @@ package sw_tb_pkg;
   `include "tb_tests.svh"
   `include "tb_tap_tests.svh"
   `include "tb_src_tests.svh"
+  `include "tb_mem_model.svh"
   `include "tb_mem_tests.svh"
   `include "tb_fuse_tests.svh"
   `include "tb_guard_tests.svh"

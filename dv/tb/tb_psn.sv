@@ -172,13 +172,36 @@ module tb_psn;
   end
 
   // --------------------------------------------------------------------------
+  // Repair ports
+  // --------------------------------------------------------------------------
+
+  // An enabled spare holds an address inside its memory, a disabled one reads
+  // zero, and reset disables every spare
+  for (genvar m = 0; m < MEMS; m++) begin : g_repair_check
+    localparam int unsigned ROWS = int'(SW_CFG.geom_rows[m%4]);
+    localparam int unsigned COLS = int'(SW_CFG.geom_cols[m%4]);
+    for (genvar s = 0; s < 2; s++) begin : g_spare
+      a_row_addr :
+      assert property (@(posedge clk) bus.repair[m].row_en[s] ? int'(bus.repair[m].row_addr[s]) < ROWS
+                                                              : bus.repair[m].row_addr[s] == '0);
+      a_col_addr :
+      assert property (@(posedge clk) bus.repair[m].col_en[s] ? int'(bus.repair[m].col_addr[s]) < COLS
+                                                              : bus.repair[m].col_addr[s] == '0);
+    end
+    a_reset : assert property (@(posedge clk) !bus.rst_n |-> bus.repair[m] == '0);
+  end
+
+  // --------------------------------------------------------------------------
   // Pin checks
   // --------------------------------------------------------------------------
 
   // The eFuse model cuts a burn only when a test arms it
   always @(negedge clk) begin
     if (bus.rst_n && env != null && !done) begin
-      if (fuse_cut !== 1'b0) env.log.error("eFuse burn cut without a test asking for it");
+      if (fuse_cut !== 1'b0 && sw_efuse_pkg::state.cut_burn < 0)
+        env.log.error("eFuse burn cut without a test asking for it");
+      while (sw_efuse_pkg::state.problems.size() > 0)
+        env.log.error({"eFuse port: ", sw_efuse_pkg::state.problems.pop_front()});
       if (!env.tap_driven && tap_pins.tdo_en !== 1'b0)
         env.log.error("tdo_en high while the TAP is held in Test-Logic-Reset");
     end

@@ -102,7 +102,7 @@ Interface Specification.
        ``c_lencheck_fail``, ``c_chain_len_refused``
    * - Header check, hunting and lock (6.1 to 6.3, 6.6)
      - ``false_sync_locked``, ``false_sync_relock``, ``false_sync_every``,
-       ``campaign``
+       ``campaign``, ``hunt_limit_reached``, ``hunt_limit_within``
      - ``framer``
      - ``c_lock_loss``, ``c_header_reject``, ``c_hunt_expired``
    * - Provisional frames and adoption (6.4)
@@ -140,7 +140,8 @@ Interface Specification.
      - ``c_apb_and_tap``, ``c_irq_set_and_clear``
    * - TAP and configuration network (14)
      - ``tap_idcode``, ``tap_sib_paths``, ``tap_config_scan``,
-       ``tap_readback``, ``tap_tck_rates``, ``tap_apb_same_reg``
+       ``tap_readback``, ``tap_tck_rates``, ``tap_apb_same_reg``,
+       ``tap_trst_guard``
      - ``tap``
      - ``c_mailbox_busy_capture``, ``c_mailbox_go_while_busy``
    * - In-system source (16)

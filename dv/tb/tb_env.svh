@@ -328,7 +328,7 @@ class tb_env;
     driver.step();
     if (driver.sent.size() > prior) begin
       tb_sent_t item = driver.sent.pop_back();
-      model.push_beat(item.data, item.frame_id, item.index);
+      model.push_beat(item.data, item.frame_id, item.index, item.cycle);
     end
     source.step();
     if (started) board.match();

@@ -14,8 +14,255 @@ class tb_guard_tests extends tb_fuse_tests;
 
   task automatic run(string name);
     case (name)
+      "hunt_limit_reached": hunt_limit(1);
+      "hunt_limit_within": hunt_limit(0);
+      "tap_trst_guard": tap_trst_guard();
       default: super.run(name);
     endcase
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Common steps
+  // --------------------------------------------------------------------------
+
+  function tb_frame seq_frame(tb_gen gen, tb_bank bank, bit [7:0] seq);
+    tb_frame frame = gen.empty_frame(0, bank);
+    frame.seq = seq;
+    frame.build();
+    return frame;
+  endfunction
+
+  // Cycle of the last header beat, where the header check is made
+  function longint header_cycle(tb_frame frame);
+    return env.driver.first_cycle[frame.id] + 2 * FIELD_BEATS - 1;
+  endfunction
+
+  task automatic check_hunt_status(bit expired, string what);
+    bit [31:0] status;
+    env.apb.read(REG_STATUS, status);
+    if (status[0]) log.error($sformatf("%s: STATUS.LOCKED set while hunting", what));
+    if (status[5] != expired)
+      log.error($sformatf("%s: STATUS.HUNT_EXPIRED %0b, expected %0b", what, status[5], expired));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 1 HUNT_LIMIT
+  // --------------------------------------------------------------------------
+
+  // Reference model alone: an out-of-window SEQ is refused until the hunt
+  // has lasted more than HUNT_LIMIT cycles, and then taken with an unknown
+  // missing count
+  function void hunt_model_check(tb_bank bank, bit reach);
+    tb_model model = new(log);
+    tb_rng gen_rng = new(64'(env.seed) + 23);
+    tb_gen gen = new(gen_rng);
+    tb_frame frames[$];
+    longint cycle = 100;
+    int limit = 300;
+    int gap = reach ? 2 * limit : limit / 3;
+    bit [7:0] seqs[6] = '{8'd10, 8'd11, 8'd12, 8'd90, 8'd91, 8'd92};
+    string what = $sformatf("HUNT_LIMIT model check (%s)", reach ? "reached" : "within");
+
+    model.reset();
+    model.hunt_limit = limit;
+    model.set_bank(0, bank);
+    foreach (seqs[i]) frames.push_back(seq_frame(gen, bank, seqs[i]));
+    foreach (frames[f]) begin
+      if (f == 4) cycle += gap;
+      foreach (frames[f].beats[b]) model.push_beat(frames[f].beats[b], frames[f].id, b, cycle++);
+    end
+
+    // Frames 10 to 12 lock, 90 drops lock, 91 and 92 follow the gap
+    if (reach) begin
+      if (model.events.size() != 5) begin
+        log.error($sformatf("%s: %0d frames delineated, expected 5", what, model.events.size()));
+        return;
+      end
+      if (model.events[3].source != frames[4].id || !model.events[3].prov ||
+          !model.events[3].miss_unknown)
+        log.error($sformatf("%s: frame after the limit is %s, miss unknown %0b", what,
+                            model.events[3].describe(), model.events[3].miss_unknown));
+      if (model.events[4].source != frames[5].id || model.events[4].prov)
+        log.error($sformatf("%s: frame after that is %s", what, model.events[4].describe()));
+    end else begin
+      if (model.events.size() != 3)
+        log.error($sformatf("%s: %0d frames delineated, expected 3", what, model.events.size()));
+      if (!model.hunt_expired(cycle + limit + 1) || model.hunt_expired(cycle))
+        log.error($sformatf("%s: hunt expiry at the wrong cycle", what));
+    end
+    if (model.counter[CNT_LOCK_LOSS] != 1)
+      log.error($sformatf("%s: %0d lock losses", what, model.counter[CNT_LOCK_LOSS]));
+  endfunction
+
+  // Lock is lost on a SEQ jump past SEQ_WINDOW. With the hunt held past HUNT_LIMIT a
+  // frame of any SEQ is taken, otherwise such frames are refused until one is in the window.
+  task automatic hunt_limit(bit reach);
+    bit compare_list[$] = '{0, 0, 0};
+    tb_bank bank = make_bank(sample_nodes, sample_chains, compare_list, 0, 30);
+    string name = reach ? "hunt_limit_reached" : "hunt_limit_within";
+    int limit = reach ? 500 : 8000;
+    tb_frame jump[$];
+    tb_frame late[$];
+    tb_frame back[$];
+    int single_count[$] = '{30};
+    bit [7:0] reference;
+    longint hunt_begin;
+    longint elapsed;
+
+    power_up();
+    setup(bank, 30, 10);
+    bank.valid = 1;
+    hunt_model_check(bank, 1);
+    hunt_model_check(bank, 0);
+    env.apb.write(REG_HUNT_LIMIT, limit);
+    env.model.hunt_limit = limit;
+    env.apb.check(REG_HUNT_LIMIT, limit, {name, ": HUNT_LIMIT"}, 32'hFF_FFFF);
+
+    // Locked on four patterns
+    for (int p = 0; p < 4; p++) single(0);
+    env.send();
+    env.drain(200);
+    reference = env.gen.next_seq - 1;
+
+    // SEQ jump at the LOCKED boundary
+    env.gen.next_seq = reference + 100;
+    pattern(0, single_count, 0, 40, jump);
+    env.send();
+    env.wait_sent();
+    hunt_begin = header_cycle(jump[0]);
+
+    // Hunt held past the limit, or kept well inside it
+    if (reach) begin
+      while (env.driver.cycle < hunt_begin + 2 * limit) @(negedge env.vif.clk);
+      check_hunt_status(1, {name, " after the limit"});
+    end else begin
+      env.wait_cycles(200);
+      check_hunt_status(0, {name, " inside the limit"});
+    end
+
+    // Two more patterns with SEQ out of the window
+    for (int p = 0; p < 2; p++) begin
+      tb_frame frames[$];
+      pattern(0, single_count, 0, 40, frames);
+      late.push_back(frames[0]);
+    end
+    env.send();
+    env.wait_sent();
+    elapsed = header_cycle(late[1]) - hunt_begin;
+    $display("HUNT: limit %0d, last header checked %0d cycles into the hunt", limit, elapsed);
+    if (!reach && elapsed > limit / 2)
+      log.error($sformatf("%s: stimulus took %0d cycles of a %0d limit", name, elapsed, limit));
+    if (!reach) check_hunt_status(0, {name, " after the refused frames"});
+
+    // Back in the window after a refused hunt
+    if (!reach) begin
+      env.gen.next_seq = reference + 3;
+      pattern(0, single_count, 0, 40, back);
+    end
+    finish_traffic();
+
+    // Outcome per frame
+    if (record_of(jump[0].id) != null) log.error({name, ": frame of the SEQ jump got a record"});
+    if (reach) begin
+      tb_record first = record_of(late[0].id);
+      tb_record second = record_of(late[1].id);
+      if (first == null || first.miss != 15)
+        log.error({name, ": first frame after the limit not taken with an unknown MISS"});
+      if (second == null || second.miss != 0)
+        log.error({name, ": frame after it not taken in LOCKED"});
+      expect_captures(6, name);
+    end else begin
+      tb_record found = record_of(back[0].id);
+      foreach (late[i])
+        if (record_of(late[i].id) != null)
+          log.error($sformatf("%s: frame %0d out of the window taken inside the limit", name, i));
+      if (found == null || found.miss != 2)
+        log.error({name, ": frame back in the window not taken with MISS 2"});
+      expect_captures(5, name);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 2 TAP reset against a request on its way to the clk side
+  // --------------------------------------------------------------------------
+
+  // trst_n falls at every quarter clk period over six TCK cycles from the Update-DR edge,
+  // so some falls land in the cycles where the clk side can still take the request
+  task automatic tap_trst_guard();
+    int steps = 96;
+    bit [31:0] previous;
+    bit [31:0] value;
+    int landed = 0;
+    int unsigned global_only[$] = '{0};
+    string row = "";
+    power_up();
+    env.take_tap();
+    env.apb.read(REG_HUNT_LIMIT, previous);
+    tap.open_sib(0);
+
+    for (int step = 0; step < steps; step++) begin
+      sw_tap_mb_cmd_t cmd[] = new[tap.mailboxes];
+      sw_tap_mb_status_t status[];
+      bit next_open[];
+      bit length_ok;
+      bit [31:0] written = 32'h0002_0000 + 32'(step);
+      realtime delay = 1.0 + step * CLK_PERIOD / 4;
+      string what = $sformatf("trst_n %0.3f ns after Update-DR", delay);
+
+      // Write on its way, TCK running on in Run-Test/Idle while trst_n falls
+      cmd[0] = op(1, REG_HUNT_LIMIT, written);
+      fork
+        begin
+          tap.issue(cmd, length_ok);
+          tap.rti(8);
+        end
+        begin
+          do begin
+            @(posedge tap.vif.tck);
+            #0.001;
+          end while (tap.state != sw_tap_driver::UPDATE_DR);
+          #(delay);
+          tap.vif.trst_n = 1'b0;
+        end
+      join
+      #(real'(rng.range(20, 120)));
+      tap.vif.tms = 1'b1;
+      #5 tap.vif.trst_n = 1'b1;
+      #1;
+      env.wait_cycles(20);
+
+      // Taken and completed, or never taken
+      env.apb.read(REG_HUNT_LIMIT, value);
+      if (value == written) begin
+        landed++;
+        row = {row, "W"};
+      end else begin
+        row = {row, "."};
+        if (value != previous)
+          log.error($sformatf("%s: HUNT_LIMIT 0x%08h, neither 0x%08h nor 0x%08h", what, value,
+                              previous, written));
+      end
+      previous = value;
+
+      // Mailbox cleared, and the next operation answered with its own result
+      check_ir(sw_tap_driver::IR_CONFIG, 0, 0, {what, ", IR scan after release"});
+      capture_checked(status, {what, ", SIBs after release"});
+      open_list(global_only, next_open);
+      tap.set_sibs(next_open, length_ok);
+      capture_checked(status, what);
+      check_cleared(status[0], 0, what);
+      tap_check(0, REG_HUNT_LIMIT, previous, what, 32'hFF_FFFF);
+      env.apb.check(REG_HUNT_LIMIT, previous, {what, ", HUNT_LIMIT after the next operation"});
+    end
+
+    // The sweep must cross the point where the clk side takes the request
+    $display("TRST_GUARD: write landed (W) per quarter clk period from Update-DR: %s", row);
+    if (landed == 0 || landed == steps)
+      log.error($sformatf(
+                "tap_trst_guard: the write landed in %0d of %0d rounds, so the sweep missed the take",
+                landed, steps));
+    env.apb.write(REG_HUNT_LIMIT, 65536);
+    check_tap_counters("tap_trst_guard");
   endtask
 
 endclass

@@ -114,6 +114,7 @@ class tb_model;
   // Configuration timeline, tagged with the ingress beat it takes effect at
   tb_cfg_version versions[$];
   int seq_window = 8;
+  int hunt_limit = 65536;
   int chain_length[NODES][CHAINS];
   bit touched[NODES];
 
@@ -121,6 +122,7 @@ class tb_model;
   beat_t in_beats[$];
   int in_source[$];
   int in_index[$];
+  longint in_cycle[$];
 
   // Main tracker
   framer_mode_e mode;
@@ -133,6 +135,7 @@ class tb_model;
   bit [7:0] prev_seq;
   bit open_copy;
   bit open_copy_bank;
+  longint hunt_start;
 
   // Second tracker while a provisional frame runs
   bit second_active;
@@ -141,6 +144,7 @@ class tb_model;
   int second_bound;
   tb_fevent second_frame;
   bit [7:0] second_prev;
+  bit second_waived;
 
   tb_fevent events[$];
   bit debug;
@@ -294,6 +298,7 @@ class tb_model;
     in_beats.delete();
     in_source.delete();
     in_index.delete();
+    in_cycle.delete();
     versions.delete();
     begin
       tb_cfg_version version = new();
@@ -304,6 +309,8 @@ class tb_model;
     end
     mode = FR_HUNT;
     hunt_pos = 0;
+    hunt_start = 0;
+    hunt_limit = 65536;
     in_adopt = 0;
     has_ref = 0;
     open_copy = 0;
@@ -366,9 +373,18 @@ class tb_model;
     return 3 * FIELD_BEATS + (count * packet_width + W - 1) / W;
   endfunction
 
+  // HUNT_LIMIT is judged in the cycle of the candidate's last header beat
+  function bit limit_expired(int start);
+    return in_cycle[start+2*FIELD_BEATS-1] - hunt_start > hunt_limit;
+  endfunction
+
+  function bit hunt_expired(longint now);
+    return mode == FR_HUNT && now - hunt_start > hunt_limit;
+  endfunction
+
   // Candidate at a beat boundary: locked applies SEQ = previous + 1, else the hunt window
   function bit candidate(int start, bit locked, bit [7:0] previous, bit bank_rule,
-                         output tb_fevent frame);
+                         output tb_fevent frame, input bit second = 0);
     bit [31:0] header;
     tb_cfg_version version;
     tb_bank bank;
@@ -396,6 +412,8 @@ class tb_model;
     if (locked) begin
       if (frame.seq != 8'(previous + 1)) return 0;
       frame.miss = 0;
+    end else if (has_ref && (second ? second_waived : limit_expired(start))) begin
+      frame.miss_unknown = 1;
     end else if (has_ref) begin
       distance = frame.seq - ref_seq;
       if (distance < 1 || int'(distance) > seq_window) return 0;
@@ -435,6 +453,9 @@ class tb_model;
       second_active = 1;
       second_mode   = FR_HUNT;
       second_hunt   = frame.start + 1;
+      // The second tracker keeps the waiver that took the provisional frame, because the
+      // hunt it continues had already expired
+      second_waived = has_ref && frame.miss_unknown;
     end
   endfunction
 
@@ -453,6 +474,7 @@ class tb_model;
   // A provisional or adopted frame that fails its CRC was never locked
   function void go_hunt(int beat, int not_before);
     mode = FR_HUNT;
+    hunt_start = in_cycle[beat];
     hunt_pos = beat - 2 * FIELD_BEATS + 2;
     if (hunt_pos < not_before) hunt_pos = not_before;
   endfunction
@@ -462,7 +484,7 @@ class tb_model;
     case (second_mode)
       FR_HUNT:
       while (second_hunt + 2 * FIELD_BEATS - 1 <= beat) begin
-        if (candidate(second_hunt, 0, 0, 0, frame)) begin
+        if (candidate(second_hunt, 0, 0, 0, frame, 1)) begin
           second_hunt++;
           second_frame = frame;
           second_mode  = FR_FRAME;
@@ -533,12 +555,15 @@ class tb_model;
     bound = current.stop;
   endfunction
 
-  function void push_beat(beat_t data, int source, int index);
+  // Beats pushed without a cycle, as from the in-system source, take the time of the last one
+  function void push_beat(beat_t data, int source, int index, longint cycle = -1);
     int beat = in_beats.size();
     tb_fevent frame;
+    if (cycle < 0) cycle = (in_cycle.size() > 0) ? in_cycle[$] : 0;
     in_beats.push_back(data);
     in_source.push_back(source);
     in_index.push_back(index);
+    in_cycle.push_back(cycle);
     if (second_active) second_step(beat);
     case (mode)
       FR_HUNT:  hunt_scan(beat);
@@ -550,6 +575,7 @@ class tb_model;
           if (field(bound) == SYNC_WORD) counter[CNT_HDR_REJECT]++;
           counter[CNT_LOCK_LOSS]++;
           mode = FR_HUNT;
+          hunt_start = cycle;
           hunt_pos = bound;
           hunt_scan(beat);
         end

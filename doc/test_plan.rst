@@ -146,7 +146,8 @@ Interface Specification.
      - ``c_mailbox_busy_capture``, ``c_mailbox_go_while_busy``
    * - In-system source (16)
      - ``src_basic``, ``src_refetch``, ``src_errors``, ``src_4k``,
-       ``src_reset``, ``src_mode_switch``, ``src_hold``
+       ``src_reset``, ``src_mode_switch``, ``src_hold``,
+       ``src_length_refetch``, ``src_abort_irq``, ``src_handover``
      - ``src``
      - ``c_src_refetch``, ``c_src_hold``, ``c_src_check_limit``,
        ``c_src_resp_limit``, ``c_src_refused``, ``c_src_abort``

@@ -17,6 +17,9 @@ class tb_guard_tests extends tb_fuse_tests;
       "hunt_limit_reached": hunt_limit(1);
       "hunt_limit_within": hunt_limit(0);
       "tap_trst_guard": tap_trst_guard();
+      "src_length_refetch": src_length_refetch();
+      "src_abort_irq": src_abort_irq();
+      "src_handover": src_handover();
       default: super.run(name);
     endcase
   endtask
@@ -263,6 +266,174 @@ class tb_guard_tests extends tb_fuse_tests;
                 landed, steps));
     env.apb.write(REG_HUNT_LIMIT, 65536);
     check_tap_counters("tap_trst_guard");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 3 In-system source
+  // --------------------------------------------------------------------------
+
+  // Header word of a frame in memory, flipped into another header with a good HCRC
+  function void corrupt_header(tb_src_slot slot, bit [31:0] header, int times);
+    source.store.corrupt(slot.start + 1, slot.frame.header ^ header, times);
+  endfunction
+
+  function bit [31:0] long_header(tb_frame frame);
+    return make_header(frame.bank, frame.last, frame.first, frame.seq, 4095);
+  endfunction
+
+  // Headers that pass HCRC but give a frame longer than a bank or an invalid bank
+  task automatic src_length_refetch();
+    bit compare_list[$] = '{0, 0, 0};
+    tb_bank bank = make_bank(sample_nodes, sample_chains, compare_list, 0, 60);
+    tb_frame all[$];
+    tb_frame frame;
+    tb_src_outcome expected;
+    power_up();
+    setup(bank, 60, 20);
+    if (env.shadow[1].valid) log.error("src_length_refetch: bank 1 must stay invalid");
+
+    // Refetched and then sent
+    for (int p = 0; p < 6; p++) add_single(0, all);
+    source.place(all, 'h5400, rng);
+    corrupt_header(source.slots[1], long_header(source.slots[1].frame), 1);
+    source.slots[1].expect_fetches(2, 1);
+    frame = source.slots[3].frame;
+    corrupt_header(source.slots[3], make_header(1, frame.last, frame.first, frame.seq, frame.count),
+                   2);
+    source.slots[3].expect_fetches(3, 2);
+    expected = clean_outcome();
+    expected.refetches = 3;
+    expected.check_errors = 3;
+    src_run(expected, "src_length_refetch once");
+
+    // Too long on every read
+    all.delete();
+    for (int p = 0; p < 3; p++) add_single(0, all);
+    source.place(all, 'h5800, rng);
+    corrupt_header(source.slots[1], long_header(source.slots[1].frame), 3);
+    source.slots[1].expect_fetches(3, 3);
+    expected = stopped_outcome(1, 3);
+    expected.refetches = 2;
+    expected.check_errors = 3;
+    src_run(expected, "src_length_refetch past the limit", 2, 1);
+    rewind(1);
+
+    finish_traffic();
+    expect_captures(7, "src_length_refetch");
+    expect_clean_transport("src_length_refetch");
+  endtask
+
+  // Aborted runs, with IRQ_ENABLE.ABORTED set and then clear
+  task automatic src_abort_irq();
+    bit compare_list[$] = '{0, 0, 0};
+    tb_bank bank = make_bank(sample_nodes, sample_chains, compare_list, 0, 60);
+    int sent_total = 0;
+    power_up();
+    setup(bank, 60, 20);
+    source.store.latency_min = 20;
+    source.store.latency_max = 40;
+
+    for (int round = 0; round < 2; round++) begin
+      tb_frame all[$];
+      tb_frame sent[$];
+      bit [31:0] status;
+      bit [31:0] value;
+      bit [31:0] global_enable;
+      bit enabled = (round == 0);
+      longint begun;
+      string what = $sformatf("src_abort_irq, ABORTED %s", enabled ? "enabled" : "masked");
+
+      for (int p = 0; p < 12; p++) add_single(0, all);
+      source.place(all, 'h6400 + 'h400 * round, rng);
+      source.configure(source.slots[0].start, all.size());
+      env.apb.write(SRC_IRQ_ENABLE, enabled ? 7 : 3);
+      source.start();
+      begun = env.cycle;
+      do env.apb.read(SRC_FRAMES_SENT, value); while (value < 2 && env.cycle - begun < 100000);
+      env.apb.write(SRC_CTRL, 2);
+      source.wait_end(status);
+
+      // Outcome, then the frames that were sent go to the model
+      env.apb.read(SRC_FRAMES_SENT, value);
+      if (value >= all.size()) log.error($sformatf("%s: the run ended before the abort", what));
+      env.apb.check(SRC_STATUS, 32'h10, {what, ": STATUS"}, 32'h0000_071F);
+      env.apb.check(SRC_IRQ_STATUS, 4, {what, ": IRQ_STATUS"}, 7);
+      for (int s = 0; s < all.size(); s++)
+        if (s < value) sent.push_back(all[s]);
+        else begin
+          source.slots[s].first_reads = -1;
+          source.slots[s].rest_min = 0;
+          source.slots[s].rest_max = 1;
+        end
+      source.deliver(sent);
+      sent_total += sent.size();
+      source.check_reads(what);
+      source.check_memory(what);
+
+      // Top-level irq from the source alone
+      env.apb.read(REG_IRQ_ENABLE, global_enable);
+      env.apb.write(REG_IRQ_ENABLE, 0);
+      env.wait_cycles(2);
+      if (env.vif.irq !== enabled)
+        log.error($sformatf("%s: irq %b, expected %b", what, env.vif.irq, enabled));
+      env.apb.write(SRC_IRQ_STATUS, 4);
+      env.apb.check(SRC_IRQ_STATUS, 0, {what, ": IRQ_STATUS after W1C"}, 7);
+      env.wait_cycles(2);
+      if (env.vif.irq !== 1'b0) log.error($sformatf("%s: irq %b after W1C", what, env.vif.irq));
+      env.apb.write(REG_IRQ_ENABLE, global_enable);
+      rewind(sent.size());
+      env.drain();
+    end
+    finish_traffic();
+    expect_captures(sent_total, "src_abort_irq");
+    expect_clean_transport("src_abort_irq");
+  endtask
+
+  // START while a pin frame waits for its header or its body, the pins idle meanwhile
+  task automatic src_handover();
+    bit compare_list[$] = '{0, 0, 0};
+    tb_bank bank = make_bank(sample_nodes, sample_chains, compare_list, 0, 60);
+    int positions[$];
+    int patterns = 0;
+    int gap = 400;
+    power_up();
+    setup(bank, 60, 20);
+    positions.push_back(FIELD_BEATS);
+    if (FIELD_BEATS > 2) positions.push_back(FIELD_BEATS + 2);
+    positions.push_back(2 * FIELD_BEATS + 2);
+
+    foreach (positions[r]) begin
+      tb_frame pins[$];
+      tb_frame all[$];
+      int single_count[$] = '{60};
+      bit [31:0] status;
+      string what = $sformatf("src_handover, pins stop after beat %0d", positions[r] - 1);
+
+      // Pin frame with the gap, source frames after it in SEQ
+      single(0);
+      pattern(0, single_count, 0, -1, pins);
+      env.stream.items[env.stream.frame_start[pins[0].id]+positions[r]].idle = gap;
+      for (int p = 0; p < 4; p++) add_single(0, all);
+      patterns += 6;
+      source.place(all, 'h7400 + 'h400 * r, rng);
+      source.configure(source.slots[0].start, all.size());
+      env.send();
+
+      // START inside the gap
+      while (!(env.driver.queue.size() > 0 && env.driver.queue[0].frame_id == pins[0].id &&
+               env.driver.queue[0].index == positions[r] && env.driver.queue[0].idle < gap - 10))
+        @(negedge env.vif.clk);
+      source.deliver(all);
+      source.start();
+      env.wait_cycles(250);
+      if (!env.driver.busy()) log.error({what, ": gap ended before the status check"});
+      env.apb.check(SRC_STATUS, 1, {what, ": STATUS in the gap"}, 32'h3);
+      source.wait_end(status);
+      finish_run(clean_outcome(), what);
+    end
+    finish_traffic();
+    expect_captures(patterns, "src_handover");
+    expect_clean_transport("src_handover");
   endtask
 
 endclass

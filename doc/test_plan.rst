@@ -131,7 +131,8 @@ Interface Specification.
      - ``c_overrun``, ``c_skip``, ``c_skip_in_parts``
    * - Resets (11, 14.8, 16.7)
      - ``reset_mid_frame``, ``reset_rst_only``, ``reset_trst_only``,
-       ``reset_both``, ``src_reset``
+       ``reset_both``, ``src_reset``, ``reset_rst_release``,
+       ``reset_trst_release``, ``tap_trst_guard``
      - every unit run
      - ``c_mailbox_reset_capture``, ``c_mailbox_lost``
    * - Concurrent access and registers (12, 13)

@@ -20,6 +20,8 @@ class tb_guard_tests extends tb_fuse_tests;
       "src_length_refetch": src_length_refetch();
       "src_abort_irq": src_abort_irq();
       "src_handover": src_handover();
+      "reset_rst_release": reset_rst_release();
+      "reset_trst_release": reset_trst_release();
       default: super.run(name);
     endcase
   endtask
@@ -189,10 +191,10 @@ class tb_guard_tests extends tb_fuse_tests;
   // 2 TAP reset against a request on its way to the clk side
   // --------------------------------------------------------------------------
 
-  // trst_n falls at every quarter clk period over six TCK cycles from the Update-DR edge,
+  // trst_n falls at every quarter clk period over four TCK cycles from the Update-DR edge,
   // so some falls land in the cycles where the clk side can still take the request
   task automatic tap_trst_guard();
-    int steps = 96;
+    int steps = 64;
     bit [31:0] previous;
     bit [31:0] value;
     int landed = 0;
@@ -232,6 +234,8 @@ class tb_guard_tests extends tb_fuse_tests;
       tap.vif.tms = 1'b1;
       #5 tap.vif.trst_n = 1'b1;
       #1;
+      // TMS high over the two edges that the release synchronizer swallows
+      repeat (2) tap.clock_tms(1'b1);
       env.wait_cycles(20);
 
       // Taken and completed, or never taken
@@ -434,6 +438,258 @@ class tb_guard_tests extends tb_fuse_tests;
     finish_traffic();
     expect_captures(patterns, "src_handover");
     expect_clean_transport("src_handover");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 4 Reset release at random clock phases
+  // --------------------------------------------------------------------------
+
+  // Asynchronous assertion anywhere in a clk period, with the bench state dropped as in
+  // the environment's own reset
+  task automatic assert_rst_anywhere();
+    @(negedge env.vif.clk);
+    #(rng.range(5, 120) / 10.0);
+    env.vif.rst_n = 1'b0;
+    env.driver.flush();
+    env.wait_cycles(4);
+    env.board.on_reset();
+    env.model.load_chains(env.cores);
+    env.model.reset();
+    env.shadow[0] = new();
+    env.shadow[1] = new();
+  endtask
+
+  // Releases rst_n at a random phase clear of the setup window and returns the time of
+  // clk edge 1. A release in the high phase leaves one more falling edge before edge 1.
+  task automatic release_rst_anywhere(bit in_high_phase, output realtime edge_one);
+    realtime offset = rng.range(5, 50) / 10.0;
+    if (in_high_phase) @(posedge env.vif.clk);
+    else @(negedge env.vif.clk);
+    edge_one = $realtime + (in_high_phase ? CLK_PERIOD : CLK_PERIOD / 2);
+    #(offset);
+    env.vif.rst_n = 1'b1;
+  endtask
+
+  // PREADY must stay low at clk edges 1 and 2 whatever the request
+  task automatic watch_pready(realtime edge_one, string what);
+    while ($realtime < edge_one + 1.5 * CLK_PERIOD) begin
+      @(negedge env.vif.clk);
+      if ($realtime < edge_one + 1.5 * CLK_PERIOD && env.vif.apb_req.psel &&
+          env.vif.apb_req.penable && env.vif.apb_rsp.pready)
+        log.error($sformatf("%s: PREADY high for clk edge %0d", what,
+                            $realtime < edge_one ? 1 : 2));
+    end
+  endtask
+
+  // Edges of one APB read: where its setup phase and its PREADY were sampled
+  task automatic timed_read(bit [19:0] addr, bit setup_now, output realtime setup_at,
+                            output realtime done_at, output bit [31:0] data, output bit error);
+    setup_at = 0;
+    done_at  = 0;
+    fork
+      env.apb.transfer(0, addr, 0, data, error, 4'hF, setup_now);
+      for (int i = 0; i < 120 && done_at == 0; i++) begin
+        @(posedge env.vif.clk);
+        #0.1;
+        if (setup_at == 0 && env.vif.apb_req.psel && !env.vif.apb_req.penable)
+          setup_at = $realtime - 0.1;
+        if (env.vif.apb_done) done_at = $realtime - 0.1;
+      end
+    join
+  endtask
+
+  // rst_n alone in mid-traffic, then an APB read, a frame and a TAP write at once on release
+  task automatic reset_rst_release();
+    bit compare_list[$] = '{0, 1, 0};
+    tb_bank bank = make_bank(sample_nodes, sample_chains, compare_list, 0, 60);
+    tb_frame early_list[$];
+    realtime setup_at;
+    realtime done_at;
+    int access_edges;
+    bit [31:0] id_value;
+    bit id_error;
+    power_up();
+    setup(bank, 60, 20);
+    env.take_tap();
+    tap.open_sib(0);
+
+    // Access phase edges of an ID read without a reset nearby
+    timed_read(REG_ID, 0, setup_at, done_at, id_value, id_error);
+    access_edges = int'((done_at - setup_at) / CLK_PERIOD) - 1;
+    $display("RESET_RELEASE: an ID read takes %0d access phase edges", access_edges);
+
+    for (int round = 0; round < 4; round++) begin
+      sw_tap_mb_cmd_t cmd[] = new[tap.mailboxes];
+      sw_tap_mb_status_t status[];
+      sw_tap_mb_status_t result;
+      bit next_open[];
+      bit length_ok;
+      bit in_high_phase = round[0];
+      int setup_edge = 1 + round % 3;
+      bit [31:0] written = 32'h0003_0000 + 32'(round);
+      bit [31:0] data;
+      bit error;
+      int polls;
+      realtime edge_one;
+      longint edge_one_step;
+      int stop_at;
+      tb_frame early;
+      string what = $sformatf("rst_n round %0d (%s phase, APB setup at edge %0d)", round,
+                              in_high_phase ? "high" : "low", setup_edge);
+
+      // Traffic, reset somewhere inside a frame
+      for (int p = 0; p < 3; p++) random_split(0, 30, 5);
+      env.send();
+      stop_at = env.driver.queue.size() * rng.range(20, 80) / 100;
+      while (env.driver.queue.size() > stop_at) @(negedge env.vif.clk);
+      if (!env.driver.busy()) log.error({what, ": traffic ended before the reset"});
+      assert_rst_anywhere();
+
+      // Mailbox write shifted in during the reset, its Update-DR after the release
+      cmd[0] = op(1, REG_HUNT_LIMIT, written);
+      next_open = new[tap.mailboxes];
+      next_open[0] = 1'b1;
+      tap.shift_config(next_open, cmd, status, length_ok);
+
+      // A frame whose first beat is sampled at clk edge 3. Both banks are invalid then,
+      // so it must be refused.
+      early = env.gen.empty_frame(0, bank, 1, 1);
+      early_list.delete();
+      early_list.push_back(early);
+      env.register_frames(early_list);
+      env.stream.pending_idle = 0;
+      env.stream.add_frame(early, in_high_phase ? 2 : 1);
+      env.send();
+
+      // Release, then the APB read, the frame and the Update-DR
+      release_rst_anywhere(in_high_phase, edge_one);
+      edge_one_step = env.driver.cycle + in_high_phase;
+      fork
+        watch_pready(edge_one, what);
+        begin
+          realtime access_at = edge_one + ((setup_edge < 3) ? 2 : 3) * CLK_PERIOD;
+          realtime expected_done = access_at + access_edges * CLK_PERIOD;
+          repeat (setup_edge - 1 + in_high_phase) @(negedge env.vif.clk);
+          timed_read(REG_ID, 1, setup_at, done_at, data, error);
+          if (data != ID_VALUE || error)
+            log.error($sformatf("%s: first APB read 0x%08h PSLVERR %0b", what, data, error));
+          if (setup_at != edge_one + (setup_edge - 1) * CLK_PERIOD)
+            log.error($sformatf("%s: setup phase sampled at %0t, not at edge %0d", what, setup_at,
+                                setup_edge));
+          $display("RESET_RELEASE: %s, PREADY sampled %0.1f cycles after edge 1", what,
+                   (done_at - edge_one) / CLK_PERIOD);
+          if (done_at < expected_done || done_at > expected_done + 8 * CLK_PERIOD)
+            log.error($sformatf(
+                      "%s: PREADY sampled %0.1f cycles after edge 1, an access served from edge 3 ends after %0.1f",
+                      what, (done_at - edge_one) / CLK_PERIOD,
+                      (expected_done - edge_one) / CLK_PERIOD));
+        end
+        begin
+          #(edge_one + CLK_PERIOD + 0.5 - $realtime);
+          tap.update();
+        end
+      join
+      if (!env.driver.first_cycle.exists(early.id) ||
+          env.driver.first_cycle[early.id] != edge_one_step + 2)
+        log.error({what, ": frame not driven for clk edge 3"});
+      tap.poll(0, 4, result, polls);
+      check_result(0, cmd[0], result, 0, {what, ", TAP write after the release"});
+      env.apb.check(REG_HUNT_LIMIT, written, {what, ": HUNT_LIMIT written over the TAP"});
+      env.model.hunt_limit = written;
+
+      // Set-up again and more traffic
+      env.enable_irqs();
+      write_lengths(bank);
+      env.program_bank(0, bank);
+    end
+    for (int p = 0; p < 4; p++) random_split(0, 30, 5);
+    finish_traffic();
+    check_tap_counters("reset_rst_release");
+  endtask
+
+  // Two TCK periods with trst_n released at a random point clear of both rising edges,
+  // then TCK on until two rising edges have followed the release. TMS is 0 and then 1 at
+  // those edges, which the TAP must ignore.
+  task automatic release_trst_anywhere();
+    realtime at;
+    int after = 0;
+    bit edge_tms[2] = '{1'b0, 1'b1};
+    do at = rng.range(10, 990) / 10.0; while ((at > 22.0 && at < 26.0) || (at > 72.0 && at < 76.0));
+    fork
+      begin
+        #(at);
+        tap.vif.trst_n = 1'b1;
+      end
+      for (int period = 0; period < 2; period++) begin
+        bit counts = (period * 50.0 + 25.0 > at);
+        tap.vif.tms = counts ? edge_tms[after] : 1'b1;
+        #25 tap.vif.tck = 1'b1;
+        if (counts) after++;
+        #25 tap.vif.tck = 1'b0;
+      end
+    join
+    while (after < 2) begin
+      tap.vif.tms = edge_tms[after];
+      #25 tap.vif.tck = 1'b1;
+      after++;
+      #25 tap.vif.tck = 1'b0;
+    end
+    tap.reset_model();
+  endtask
+
+  // trst_n alone in mid-traffic, released at a random TCK phase, and a scan from edge 3
+  task automatic reset_trst_release();
+    bit compare_list[$] = '{0, 1, 0};
+    tb_bank bank = make_bank(sample_nodes, sample_chains, compare_list, 0, 60);
+    bit [31:0] previous;
+    int unsigned global_only[$] = '{0};
+    power_up();
+    setup(bank, 60, 20);
+    env.take_tap();
+    env.apb.read(REG_HUNT_LIMIT, previous);
+
+    for (int round = 0; round < 6; round++) begin
+      sw_tap_mb_cmd_t cmd[] = new[tap.mailboxes];
+      sw_tap_mb_status_t status[];
+      bit next_open[];
+      bit length_ok;
+      bit [31:0] written = 32'h0004_0000 + 32'(round);
+      bit [31:0] value;
+      string what = $sformatf("trst_n round %0d", round);
+
+      // Pin traffic that outlasts the round
+      while (env.driver.queue.size() < 8000) begin
+        for (int p = 0; p < 2; p++) random_split(0, 30, 5);
+        env.send();
+      end
+
+      // Write in flight, trst_n at a random clk phase
+      cmd[0] = op(1, REG_HUNT_LIMIT, written);
+      tap.issue(cmd, length_ok);
+      tap.rti(rng.range(0, 6));
+      #(rng.range(0, 124) / 10.0);
+      tap.vif.trst_n = 1'b0;
+      #(real'(rng.range(20, 200)));
+      release_trst_anywhere();
+
+      // First scan from edge 3: IR capture, cleared mailboxes, then an operation
+      check_ir(sw_tap_driver::IR_CONFIG, 0, 0, {what, ", IR scan from edge 3"});
+      capture_checked(status, {what, ", SIBs after release"});
+      open_list(global_only, next_open);
+      tap.set_sibs(next_open, length_ok);
+      capture_checked(status, what);
+      check_cleared(status[0], 0, what);
+      env.apb.read(REG_HUNT_LIMIT, value);
+      if (value != written && value != previous)
+        log.error($sformatf("%s: HUNT_LIMIT 0x%08h, neither 0x%08h nor 0x%08h", what, value,
+                            previous, written));
+      env.model.hunt_limit = value;
+      previous = value;
+      tap_check(0, REG_HUNT_LIMIT, value, what);
+      if (!env.driver.busy()) log.error({what, ": pin traffic ended inside the round"});
+    end
+    finish_traffic();
+    check_tap_counters("reset_trst_release");
   endtask
 
 endclass

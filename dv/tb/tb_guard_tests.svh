@@ -516,6 +516,9 @@ class tb_guard_tests extends tb_fuse_tests;
     // Access phase edges of an ID read without a reset nearby
     timed_read(REG_ID, 0, setup_at, done_at, id_value, id_error);
     access_edges = int'((done_at - setup_at) / CLK_PERIOD) - 1;
+    if (done_at == 0 || setup_at == 0 || id_value != ID_VALUE || id_error)
+      log.error($sformatf("reset_rst_release: reference ID read 0x%08h PSLVERR %0b", id_value,
+                          id_error));
     $display("RESET_RELEASE: an ID read takes %0d access phase edges", access_edges);
 
     for (int round = 0; round < 4; round++) begin

@@ -435,9 +435,48 @@ class tb_guard_tests extends tb_fuse_tests;
       source.wait_end(status);
       finish_run(clean_outcome(), what);
     end
+
+    // Pins stop inside a sync word, and later beats break it
+    if (FIELD_BEATS > 1) begin
+      tb_frame all[$];
+      bit [31:0] status;
+      string what = "src_handover, pins stop inside a sync word";
+      single(0);
+      for (int b = 0; b < FIELD_BEATS + 2; b++) begin
+        tb_beat_t item;
+        item.data = (b < FIELD_BEATS / 2) ? beat_t'(SYNC_WORD >> (b * W)) : '0;
+        item.idle = (b == 0) ? env.stream.pending_idle : (b == FIELD_BEATS / 2) ? gap : 0;
+        item.frame_id = -1;
+        item.index = b;
+        env.stream.items.push_back(item);
+      end
+      env.stream.pending_idle = 0;
+      for (int p = 0; p < 4; p++) add_single(0, all);
+      patterns += 5;
+      source.place(all, 'h7400 + 'h400 * positions.size(), rng);
+      source.configure(source.slots[0].start, all.size());
+      env.send();
+      while (!(env.driver.queue.size() > 0 && env.driver.queue[0].frame_id == -1 &&
+               env.driver.queue[0].index == FIELD_BEATS / 2 && env.driver.queue[0].idle < gap - 10))
+        @(negedge env.vif.clk);
+      source.deliver(all);
+      source.start();
+      env.wait_cycles(250);
+      if (!env.driver.busy()) log.error({what, ": gap ended before the status check"});
+      env.apb.check(SRC_STATUS, 1, {what, ": STATUS in the gap"}, 32'h3);
+      source.wait_end(status);
+      finish_run(clean_outcome(), what);
+    end
     finish_traffic();
     expect_captures(patterns, "src_handover");
-    expect_clean_transport("src_handover");
+
+    // The broken sync word costs lock once
+    if (FIELD_BEATS == 1) expect_clean_transport("src_handover");
+    else if (env.model.counter[CNT_CRC_ERR] != 0 || env.model.counter[CNT_ADOPTED] != 0 ||
+             env.model.counter[CNT_LOCK_LOSS] != 1)
+      log.error($sformatf("src_handover: %0d CRC errors, %0d adopted frames, %0d lock losses",
+                          env.model.counter[CNT_CRC_ERR], env.model.counter[CNT_ADOPTED],
+                          env.model.counter[CNT_LOCK_LOSS]));
   endtask
 
   // --------------------------------------------------------------------------

@@ -219,7 +219,7 @@ class tb_guard_tests extends tb_fuse_tests;
       fork
         begin
           tap.issue(cmd, length_ok);
-          tap.rti(8);
+          repeat (8) tap.clock_tms(1'b0);
         end
         begin
           do begin
@@ -651,11 +651,13 @@ class tb_guard_tests extends tb_fuse_tests;
 
   // Two TCK periods with trst_n released at a random point clear of both rising edges,
   // then TCK on until two rising edges have followed the release. TMS is 0 and then 1 at
-  // those edges, which the TAP must ignore.
+  // those edges, which the TAP must ignore, and the host model is put back in
+  // Test-Logic-Reset afterwards.
   task automatic release_trst_anywhere();
     realtime at;
     int after = 0;
     bit edge_tms[2] = '{1'b0, 1'b1};
+    bit tdo;
     do at = rng.range(10, 990) / 10.0; while ((at > 22.0 && at < 26.0) || (at > 72.0 && at < 76.0));
     fork
       begin
@@ -664,17 +666,13 @@ class tb_guard_tests extends tb_fuse_tests;
       end
       for (int period = 0; period < 2; period++) begin
         bit counts = (period * 50.0 + 25.0 > at);
-        tap.vif.tms = counts ? edge_tms[after] : 1'b1;
-        #25 tap.vif.tck = 1'b1;
+        tap.clock(counts ? edge_tms[after] : 1'b1, 1'b0, tdo);
         if (counts) after++;
-        #25 tap.vif.tck = 1'b0;
       end
     join
     while (after < 2) begin
-      tap.vif.tms = edge_tms[after];
-      #25 tap.vif.tck = 1'b1;
+      tap.clock(edge_tms[after], 1'b0, tdo);
       after++;
-      #25 tap.vif.tck = 1'b0;
     end
     tap.reset_model();
   endtask

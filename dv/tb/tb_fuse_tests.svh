@@ -110,7 +110,7 @@ class tb_fuse_tests extends tb_mem_tests;
   endtask
 
   // Release rst_n and count cycles until repair_done rises
-  task automatic power_up(int limit, output int cycles);
+  task automatic fuse_power_up(int limit, output int cycles);
     die.clear_counts();
     @(negedge env.vif.clk);
     if (env.vif.repair_done !== 1'b0) log.error("repair_done high in reset");
@@ -127,7 +127,7 @@ class tb_fuse_tests extends tb_mem_tests;
   task automatic power_cycle(int limit = LOAD_LIMIT);
     int cycles;
     power_down();
-    power_up(limit, cycles);
+    fuse_power_up(limit, cycles);
   endtask
 
   function void burn_image(tb_fuse_image image);
@@ -942,7 +942,7 @@ class tb_fuse_tests extends tb_mem_tests;
     power_down();
     burn_image(image);
     die.set_latency(20);
-    power_up(LOAD_LIMIT, full);
+    fuse_power_up(LOAD_LIMIT, full);
     check_load("image before the resets", reference);
 
     for (int k = 0; k < 6; k++) begin
@@ -1100,7 +1100,7 @@ class tb_fuse_tests extends tb_mem_tests;
       power_down();
       burn_image(image);
       die.set_latency(SLOW_LATENCY);
-      power_up(LOAD_LIMIT, cycles);
+      fuse_power_up(LOAD_LIMIT, cycles);
       check_load(what, reference);
       for (int m = 0; m < MEMS; m++) if (env.vif.repair[m] != '0) repaired++;
       log.note($sformatf("full image, %s: %0d cycles, %0d reads, %0d records, %0d memories repaired",

@@ -104,7 +104,7 @@ Interface Specification.
        ``c_lencheck_fail``, ``c_chain_len_refused``
    * - Header check, hunting and lock (6.1 to 6.3, 6.6)
      - ``false_sync_locked``, ``false_sync_relock``, ``false_sync_every``,
-       ``campaign``
+       ``campaign``, ``hunt_limit_reached``, ``hunt_limit_within``
      - ``framer``
      - ``c_lock_loss``, ``c_header_reject``, ``c_hunt_expired``
    * - Provisional frames and adoption (6.4)
@@ -136,7 +136,8 @@ Interface Specification.
      - ``c_overrun``, ``c_skip``, ``c_run_waits_input``
    * - Resets (11, 14.8, 16.7)
      - ``reset_mid_frame``, ``reset_rst_only``, ``reset_trst_only``,
-       ``reset_both``, ``src_reset``
+       ``reset_both``, ``src_reset``, ``reset_rst_release``,
+       ``reset_trst_release``, ``tap_trst_guard``
      - every unit run
      - ``c_mailbox_reset_capture``, ``c_mailbox_lost``
    * - Concurrent access and registers (12, 13)
@@ -145,12 +146,14 @@ Interface Specification.
      - ``c_apb_and_tap``, ``c_irq_set_and_clear``
    * - TAP and configuration network (14)
      - ``tap_idcode``, ``tap_sib_paths``, ``tap_config_scan``,
-       ``tap_readback``, ``tap_tck_rates``, ``tap_apb_same_reg``
+       ``tap_readback``, ``tap_tck_rates``, ``tap_apb_same_reg``,
+       ``tap_trst_guard``
      - ``tap``
      - ``c_mailbox_busy_capture``, ``c_mailbox_go_while_busy``
    * - In-system source (16)
      - ``src_basic``, ``src_refetch``, ``src_errors``, ``src_4k``,
-       ``src_reset``, ``src_mode_switch``, ``src_hold``
+       ``src_reset``, ``src_mode_switch``, ``src_hold``,
+       ``src_length_refetch``, ``src_abort_irq``, ``src_handover``
      - ``src``
      - ``c_src_refetch``, ``c_src_hold``, ``c_src_check_limit``,
        ``c_src_resp_limit``, ``c_src_refused``, ``c_src_abort``

@@ -150,6 +150,27 @@ its outcome on the design as built.
      - No node shifts until every enabled node has finished its handshake
        or timed out. The window budget T_W includes this.
      - ``review_d``
+
+3 Response Path Review
+======================
+
+The change to the response path (unload in the command stream, a four-packet
+node window and one output queue in the egress) was reviewed twice by
+reviewers who had no part in it. The first review worked cases through the
+amendment to the plan (rows RA). The second worked cases through the written
+specification before any RTL was written (rows RS). Its recomputed budgets
+(window, unload pace, output queue, latency bound and efficiency) held, apart
+from the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
    * - RA-1
      - Unload without a bank: at P = 4,096 the next pattern's frame start
        (bank 1, node 3 added at offset 0, node 0 moved) reaches the nodes
@@ -159,8 +180,7 @@ its outcome on the design as built.
      - Every unload beat carries its frame's bank and is answered from that
        bank's map. Window entries hold a valid bit and their bank, and
        unload-only commands continue during the capture window.
-     - Not yet run. Planned: join and leave at P_MAX and at P = 3W/2 with the
-       slowest acknowledge, both builds
+     - ``resp_join_pmax`` and ``resp_join_3w2`` on both builds
    * - RA-2
      - Skipped packets: at W = 32, P = 48 an overrun skips PSN 103 onward,
        the egress echoes stimulus, expected and mask bits in owned positions,
@@ -170,6 +190,61 @@ its outcome on the design as built.
      - Each unload beat states per packet whether it was shifted. Nodes
        answer skipped packets with owned lanes and zero data, and the
        boundary beat is unloaded with its shifted part answered.
-     - Not yet run. Planned: overrun in mid-pattern in stream and compare
-       mode on both builds, payload checked bit by bit against the reference
-       model
+     - ``resp_overrun_stream`` and ``resp_overrun_compare`` on both builds,
+       payload checked bit by bit against the reference model
+   * - RS-1
+     - A skip range left the skip list after the first released beat that
+       touched its last packet. At P = 4,096 with an overrun at beat 228 of a
+       two-packet frame, beats 130 to 227 were unloaded as shifted and read a
+       window entry that still held packet a - 3
+     - High
+     - A range leaves the skip list only when the last payload beat of its
+       frame has been released.
+     - Sequencer unit testbench (``skip_after_queued_beats``), both builds
+   * - RS-2
+     - A run item for the rest of an overrun frame was expanded before the
+       ingress beats it stands for had arrived (P = W, overrun at beat 100 of a
+       1,000-packet frame, 300 idle cycles inside the frame), so replies met
+       no replay entry
+     - High
+     - The read side expands a run beat only after the ingest has written
+       that payload beat. One arrival counter covers the frame at the ingest.
+     - Sequencer unit testbench (``idle_after_overrun``), both builds
+   * - RS-3
+     - A long fully overrun frame waited for its single control item at the
+       frame's end, so all of its payload filled the replay queue (COUNT 500
+       at P = W, large build)
+     - High
+     - The run item of a fully overrun frame is released when it reaches the
+       head of the unload queue, gated on arrival. The replay queue depth is
+       recomputed with this rule.
+     - Sequencer unit testbench (``refused_long_frame``), both builds
+   * - RS-4
+     - After a P_MAX packet the window credit holds the next bank's packets
+       while the 128 unload beats drain, and a 64-beat stimulus FIFO
+       overflowed with no idle-beat rule broken (bank 0 at P = 4,096 followed
+       by a FIRST frame of bank 1 at P = 48)
+     - Medium
+     - The stimulus FIFO holds 128 beats in both builds, and the dependent
+       depths are recomputed.
+     - Sequencer unit testbench (``bank_switch_backlog``, FIFO peak 63 of 128
+       large, 53 small)
+   * - RS-5
+     - The design released a bank a fixed time after its last unload, while
+       the interface keeps it in use until the egress has sent the frame's
+       CRC
+     - Medium
+     - The interface rule is kept. The egress reports per bank that frames of
+       the bank are unsent, and the sequencer and framer add their own state.
+     - Egress unit testbench (in-use check every cycle), ``bank_errors``
+   * - RS-6
+     - The idle-beat rule did not cover frames shorter than 256 beats:
+       one-packet patterns at P = 48 back to back lose every other capture,
+       and COUNT zero frames right after a LAST frame leave records waiting
+       until the record queue overflows
+     - Medium
+     - The tester leaves T_W idle beats after every LAST frame whenever
+       P < 3W/2 or a frame of the pattern or the next one is shorter than
+       256 beats. Traffic that breaks the rule is reported as overrun.
+     - ``resp_short_frames_stall``, ``resp_one_packet``
+

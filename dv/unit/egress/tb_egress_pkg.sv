@@ -128,6 +128,9 @@ package tb_egress_pkg;
     bit               [15:0] next_psn;
     bit               [ 7:0] next_seq;
     int                      idle_percent;
+    // Beats driven less beats sent. The egress makes the sync, header and CRC
+    // beats itself, so a short frame can leave before its last input beat and
+    // the figure can fall below zero.
     int                      outstanding;
 
     // unloads, credit and replies from the node model
@@ -460,7 +463,7 @@ package tb_egress_pkg;
       // Ingress beats
       arrived_before = arrived;
       b = '0;
-      if (drive_q.size() != 0 && outstanding < QUEUE_LIMIT && $urandom_range(
+      if (drive_q.size() != 0 && outstanding < int'(QUEUE_LIMIT) && $urandom_range(
               0, 99
           ) >= idle_percent) begin
         b = drive_q.pop_front();
@@ -523,6 +526,7 @@ package tb_egress_pkg;
 
     task drain(string phase);
       int waited;
+      $display("%s: draining at cycle %0d, %0d failed", phase, cycle, failed);
       waited = 0;
       while ((drive_q.size() != 0 || out_q.size() != 0 || record_feed.size() != 0 ||
               record_expect.size() != 0 || offer_cycle.size() != 0) && waited < DRAIN_LIMIT) begin
@@ -624,7 +628,6 @@ package tb_egress_pkg;
       while (next_psn < 16'hFF80) begin
         add_frame((32'hFF80 - 32'(next_psn)) > 4000 ? 4000 : int'(32'hFF80 - 32'(next_psn)), 1'b0);
         while (drive_q.size() > 64) step();
-        $display("long frames: PSN %0d at cycle %0d, %0d failed", next_psn, cycle, failed);
       end
       drain("long frames");
 

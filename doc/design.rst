@@ -232,10 +232,12 @@ written at its first payload beat, with ``full`` set. The skip of a fully
 overrun frame never enters the skip list, and a frame with a COUNT of zero
 has neither a skip nor a run. Its pattern becomes unclean.
 
-A LAST frame whose capture item would be written while another capture item
-still waits in the control queue is reported as an overrun of that frame and
-its capture is suppressed. A capture item that is issued in the same cycle no
-longer waits. At most one capture is then queued behind the one in progress,
+The last payload beat of a LAST frame overruns when another capture item
+still waits in the control queue, so its packets from that beat on are
+skipped, the egress payload shows the overrun and the capture is suppressed.
+A LAST frame without payload whose capture item would be written while
+another still waits is reported as an overrun at its end, with its capture
+suppressed. A capture item that is issued in the same cycle no longer waits. At most one capture is then queued behind the one in progress,
 and R_A covers the fully overrun frames that arrive, at one per F_MIN beats,
 while the queue head is held by those two windows, the stimulus FIFO ahead
 of them and one credit loop, plus the three control items of the last

@@ -626,16 +626,17 @@ return as zero, the pattern is unclean and the frame record reports OVR.
 Packets of the frame that were shifted before the overrun return their
 responses. Data is never lost silently.
 
-Two more cases are reported as an overrun of a whole frame when the tester
-breaks the idle-beat rule below. A frame that arrives while the sequencer's
-queues are nearly full, because many short frames follow one another behind
-capture windows, has none of its packets shifted. A LAST frame whose capture
-would wait behind a capture that has not yet started is not captured, and its
-outcome is suppressed. In both cases the frame's record reports OVR, and
-later frames are shifted and reported correctly once the queues have drained.
-Every beat of a frame with no packet shifted is still sent, with zeros in
-owned positions. The LAST frame whose capture is suppressed returns the
-responses of its shifted packets.
+Two more cases are reported as an overrun when the tester breaks the
+idle-beat rule below. A frame that arrives while the sequencer's queues are
+nearly full, because many short frames follow one another behind capture
+windows, has none of its packets shifted. The last payload beat of a LAST
+frame that arrives while an earlier capture still waits to start is an
+overrun as above, so the packets it touches are not shifted and the capture
+is suppressed. A LAST frame without payload in that case is not captured
+either. In every case the frame's record reports OVR, and later frames are
+shifted and reported correctly once the queues have drained. Every beat of a
+frame is still sent, with zeros in owned positions of packets that were not
+shifted.
 
 The tester must leave enough idle beats after each LAST frame for the backlog
 to drain before the next capture. With P >= 3W/2 and frames of at least

@@ -218,6 +218,19 @@ module sw_seq_ingest #(
   logic               queue_short;
   logic               beat_overrun;
   logic               refused_first;
+  logic               capture_busy;
+  logic               capture_late;
+
+  // A capture item that is issued in this cycle no longer waits. The count
+  // takes a written capture item one cycle late to keep the end rules off
+  // its adder. No second end item can come in that cycle, because frames are
+  // at least three beats apart.
+  assign capture_busy = (captures > CAPTURES_W'(1)) || ((captures == CAPTURES_W'(1)) && !capture_pop);
+
+  // The last payload beat of a LAST frame overruns while an earlier capture
+  // still waits, so the frame can never queue a second capture. Its skipped
+  // packets show the overrun in the egress payload.
+  assign capture_late = beat_last && frame_last && capture_busy;
 
   assign reach = REACH_W'(phase) + REACH_W'(W);
   assign beat_ends = reach >= REACH_W'(plen);
@@ -231,7 +244,8 @@ module sw_seq_ingest #(
   // one entry the run item needs, keeps room for the run items of the fully
   // overrun frames that can follow.
   assign queue_short   = (beat_count == BEAT_COUNT_W'(DEPTH)) ||
-                         (unload_count > UNLOAD_COUNT_W'(CFG.unload_depth - RESERVE));
+                         (unload_count > UNLOAD_COUNT_W'(CFG.unload_depth - RESERVE)) ||
+                         capture_late;
   assign beat_overrun = d_payload && in_frame && !overrun && !refused && queue_short;
   assign refused_first = d_payload && in_frame && refused && (beat_index == '0);
 
@@ -290,7 +304,6 @@ module sw_seq_ingest #(
   logic                      end_false_sync;
   logic                      end_ovr_base;
   logic                      end_would_capture;
-  logic                      capture_busy;
   logic                      end_overrun;
   logic    [SW_PATLEN_W-1:0] end_patlen;
   logic                      end_record;
@@ -302,11 +315,6 @@ module sw_seq_ingest #(
   logic    [   SW_SEQ_W-1:0] end_miss;
   logic                      end_miss_unknown;
 
-  // A capture item that is issued in this cycle no longer waits. The count
-  // takes a written capture item one cycle late to keep the end rules off
-  // its adder. No second end item can come in that cycle, because frames are
-  // at least three beats apart.
-  assign capture_busy = (captures > CAPTURES_W'(1)) || ((captures == CAPTURES_W'(1)) && !capture_pop);
 
   always_comb begin
     end_base = d_adopt ? start_track : track;

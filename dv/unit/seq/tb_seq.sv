@@ -269,8 +269,14 @@ module tb_seq;
     er  = ovr ? er1 : er0;
 
     // A refused frame takes its frame start with the verdict. An overrun
-    // with every beat sent after an earlier frame start is a second capture.
-    if (ovr && c.frame) begin
+    // with every beat sent after an earlier frame start is a second capture,
+    // and so is a LAST frame whose last payload beat alone overran.
+    if (ovr && f.last && f.nbeats > 0 && sent == f.nbeats - 1 && !c.frame) begin
+      if (!er0.capture) fail($sformatf("last beat of seq %0d overrun without cause", f.seq));
+      if (last_capture_cyc < f.eof_idx - 16)
+        fail($sformatf("last beat of seq %0d overrun with no capture waiting", f.seq));
+      conflict_frames++;
+    end else if (ovr && c.frame) begin
       if (er0.capture && last_capture_cyc >= f.eof_idx + 3) begin
         conflict_frames++;
       end else begin

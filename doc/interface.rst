@@ -81,7 +81,9 @@ The following values are the same in both builds.
 3.1 Clocks, resets and interrupt
 --------------------------------
 
-The block has two clocks, each with its own active-low asynchronous reset.
+The block has two clocks, each with its own active-low reset. A reset is
+asserted asynchronously and released synchronously to its own clock by a
+two-stage synchronizer inside the block (section 11).
 
 .. list-table::
    :header-rows: 1
@@ -97,7 +99,7 @@ The block has two clocks, each with its own active-low asynchronous reset.
    * - ``rst_n``
      - in
      - 1
-     - Reset of the ``clk`` domain, active low, asynchronous assert
+     - Reset of the ``clk`` domain, active low, released on ``clk``
    * - ``tck``
      - in
      - 1
@@ -105,7 +107,7 @@ The block has two clocks, each with its own active-low asynchronous reset.
    * - ``trst_n``
      - in
      - 1
-     - TAP reset, active low, asynchronous assert
+     - Reset of the ``tck`` domain, active low, released on ``tck``
    * - ``irq``
      - out
      - 1
@@ -757,14 +759,68 @@ kept in LAST_RECORD.
 11 Resets
 =========
 
+Each reset input drives one release synchronizer of two flops, clocked by
+the clock of its domain (``rst_n`` by ``clk``, ``trst_n`` by ``tck``). Every
+other flop of the domain is reset by the synchronizer output. The assertion is
+asynchronous, so the whole domain is in reset from the moment the input falls,
+with or without a running clock. The release is synchronous, so the domain
+leaves reset on a clock edge.
+
+Edges are counted from the release. Edge 1 is the first rising edge of the
+domain clock at which the reset input is sampled high, that is the input rises
+at least a setup time before it. The synchronizer output rises after edge 2.
+Inputs sampled at edges 1 and 2 are ignored as in reset, and edge 3 is the
+first edge at which the domain takes any input. The release latency is
+therefore two clock cycles in each domain. A release that falls inside the
+setup window of an edge can take one cycle more.
+
 ``rst_n`` resets the whole ``clk`` domain at once. The framer returns to
 HUNT, ``pkt_out_valid`` falls in the same cycle, every ``core_req`` output
 falls, registers return to their reset values, fail counts and logs clear and
-both banks become invalid. The first beat after release may be a sync word.
-APB transfers are not accepted while ``rst_n`` is low.
+both banks become invalid. ``trst_n`` resets only the TAP. Section 14.8 gives
+the effect of each reset on the TAP and its mailboxes.
 
-``trst_n`` resets only the TAP. Section 14.8 gives the effect of each reset
-on the TAP and its mailboxes.
+No port accepts a transfer while the logic behind it is in reset, which
+includes edges 1 and 2. The table gives what each port does from the
+assertion through edge 2, and the first transfer that it accepts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - In reset and at edges 1 and 2 (``clk`` or ``tck``)
+     - First accepted transfer
+   * - Packet bus input
+     - Beats are dropped.
+     - The beat sampled at ``clk`` edge 3. It may be a sync word.
+   * - Packet bus output
+     - ``pkt_out_valid`` is low.
+     - Not before a frame has been received after edge 3.
+   * - APB4
+     - ``PREADY`` and ``PSLVERR`` are low. A transfer in its access phase is
+       held.
+     - The access phase present at ``clk`` edge 3, served exactly as an
+       access phase that starts at edge 3. A transfer whose setup phase is
+       sampled at edge 1 or 2 is therefore completed normally.
+   * - AXI4 read manager
+     - ``ARVALID`` and ``RREADY`` are low.
+     - None before the in-system source is started by a register write
+       (section 16.1).
+   * - TAP
+     - The TAP is in Test-Logic-Reset and ``tdo_en`` is low. TMS is ignored.
+     - TMS sampled at ``tck`` edge 3 is the first to move the TAP out of
+       Test-Logic-Reset. A host that drives TMS low from the release reaches
+       Run-Test/Idle at edge 3, not at edge 1.
+   * - Core, memory and eFuse ports
+     - Every request is inactive.
+     - The power-up load of the fuse controller starts at ``clk`` edge 3.
+   * - ``irq``
+     - Low.
+     - Not before an interrupt status bit is set after edge 3.
+
+An access in the first cycle after a reset ends is therefore accepted two
+cycles later than an access after a longer wait, and it is neither lost nor
+completed with an error.
 
 12 Concurrent Access
 ====================
@@ -1273,15 +1329,15 @@ While the ``clk`` domain is in reset no operation is issued on the bus, and
 while the TAP is in Test-Logic-Reset the ``clk`` side accepts no request. No
 handshake waits for a domain that is in reset. RESET appears in the capture
 within 4 ``tck`` cycles of ``rst_n`` falling and clears within 4 ``tck``
-cycles of its release. A ``rst_n`` pulse too short to be seen by the TAP can
-cause the operation in progress to be performed again after the release,
+cycles of the ``clk`` domain leaving reset (``clk`` edge 2 of section 11). A
+``rst_n`` pulse too short to be seen by the TAP can cause the operation in progress to be performed again after the release,
 which returns a normal result.
 
-The TAP side leaves reset without a release synchronizer, so the first rising
-edge of ``tck`` after ``trst_n`` rises is already a normal TAP cycle. TMS must
-be held high while ``trst_n`` rises to avoid a race with that edge. An
-operation started by an Update-DR in the first ``tck`` cycle after
-``rst_n`` rises is performed normally.
+The TAP side leaves reset through its release synchronizer, so TMS is
+ignored at the first two rising edges of ``tck`` after ``trst_n`` rises and
+the TAP stays in Test-Logic-Reset for them (section 11). An operation started
+by an Update-DR in the first ``tck`` cycle after the ``clk`` domain leaves
+reset is performed normally.
 
 16 In-System Source
 ===================
@@ -1325,7 +1381,7 @@ The buffer holds two banks of 1,024 words, each a single-port RAM behind the
 RAM wrapper. One bank fills from memory while the other drains to the framer
 input, so a frame is read while the previous one is sent. A bank holds
 exactly one frame, which starts at its word 0. A frame longer than 1,024 words
-is refused (section 16.6).
+fails its check (section 16.3).
 
 A frame is sent at one beat per cycle while ``hold`` is low, and its words
 are requested back to back, so a bank also fills at one word per cycle when
@@ -1354,10 +1410,15 @@ again at zero for every frame. When a frame fails once more after RETRY_LIMIT
 refetches, the source reads no further frames. Frames checked before the
 failing one are still sent, and the run then ends with STATUS.ERROR and
 IRQ_STATUS.ERROR set. ERR_CODE is 2 when the last failed read had an error
-response and 1 otherwise, and ERR_ADDR holds the failing frame's address.
+response, 3 when its header gave a frame longer than a bank or a bank that is
+not valid, and 1 otherwise. ERR_ADDR holds the failing frame's address.
 
 The header is checked before the rest of the frame is requested. A frame
-whose header fails is refetched without reading its payload.
+whose header fails is refetched without reading its payload. A header that
+passes HCRC but gives a frame longer than a bank, or names a bank whose
+``valid`` input is low, fails the check in the same way, because a corrupted
+header can pass HCRC. Every failed check is therefore refetched, up to
+RETRY_LIMIT times.
 
 16.4 AXI4 reads
 ---------------
@@ -1397,22 +1458,34 @@ presented once ``hold`` is low again, so ``hold`` never removes or reorders
 beats.
 
 At the top level ``hold`` is the capture window (STATUS.CAPTURE), and
-``pins_idle`` is high while the framer holds no frame whose header it has
-accepted. A pin frame whose header has not been accepted when ``active``
-rises is cut short. The pins must therefore be idle before CTRL.START is
-written.
+``pins_idle`` is the framer's ``idle`` output. It is high in a cycle only
+when no pin frame is in progress anywhere in the framer, that is when all of
+the following hold:
+
+* ``pkt_in_valid`` is low in that cycle, and no beat was taken from the pins
+  in the four cycles before it, so the framer's input register and header
+  check pipeline are empty,
+* no frame is open in the framer. None was delivered in LOCKED or
+  provisional whose last beat has not left the framer, neither tracker is in
+  the body of a frame, and no adoption is pending,
+* no sync word is in progress. A sync word is in progress when the newest
+  beats taken since the end of the last frame are the first 1 to 32/W - 1
+  beats of the sync word, or the whole sync word followed by fewer than 32/W
+  beats.
+
+``active`` rises at the earliest in the cycle after such a cycle, so a pin
+frame is never cut short by the source. If the pins stop inside a frame, or
+after beats that begin a sync word, the run waits with BUSY set and ACTIVE
+clear until later pin beats end the frame or break the sync word, or until
+CTRL.ABORT. While ``active`` is high the pins are not seen by the framer.
 
 16.6 Abort and errors
 ---------------------
 
 Writing CTRL.ABORT while a run is busy stops the run. The frame being sent is
 finished, checked frames that have not started are dropped, outstanding bursts
-are completed and their data is dropped. BUSY then falls and STATUS.ABORTED is
-set. An abort raises no interrupt.
-
-A frame whose header passes its check but which is longer than a bank, or
-which names a bank whose ``valid`` input is low, is refused without refetch.
-Frames before it are sent, and the run ends with ERR_CODE 3.
+are completed and their data is dropped. BUSY then falls, and STATUS.ABORTED
+and IRQ_STATUS.ABORTED are set in the same cycle.
 
 The table lists the run outcomes.
 
@@ -1435,14 +1508,15 @@ The table lists the run outcomes.
      - ERROR
      - 2
      - ERROR
-   * - Frame longer than a bank, or bank not valid
+   * - Frame longer than a bank, or bank not valid, after RETRY_LIMIT
+       refetches
      - ERROR
      - 3
      - ERROR
    * - Abort
      - ABORTED
      - 0
-     - None
+     - ABORTED
 
 16.7 Reset
 ----------
@@ -1452,8 +1526,10 @@ reset with it as AXI4 requires. An assertion clears every control register of
 the source at once. ``ARVALID``, ``RREADY``, ``out_valid``, ``active`` and
 ``irq`` are low while ``rst_n`` is low, so no transfer is accepted in reset and
 no burst is left half taken on the source side. A frame being sent is cut
-short. The framer sees this as any other incomplete frame. The register
-window answers from the first cycle after release.
+short. The framer sees this as any other incomplete frame. At the top
+level ``rst_n`` reaches the source through the release synchronizer of the
+``clk`` domain, and the register window takes its first access at ``clk``
+edge 3 (section 11).
 
 16.8 Ports
 ----------
@@ -1495,7 +1571,7 @@ The source takes ``CFG``, ``bank_t``, ``axi_req_t``, ``axi_rsp_t``,
    * - ``pins_idle``
      - in
      - 1
-     - The framer is between frames on the pin input
+     - No pin frame is in progress in the framer
    * - ``active``
      - out
      - 1
@@ -1551,7 +1627,7 @@ lists the registers. All reset to zero except RETRY_LIMIT.
    * - 0x008
      - IRQ_STATUS
      - W1C
-     - [0] DONE, [1] ERROR
+     - [0] DONE, [1] ERROR, [2] ABORTED
    * - 0x00C
      - IRQ_ENABLE
      - RW

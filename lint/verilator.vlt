@@ -25,6 +25,11 @@ lint_off -rule UNUSEDPARAM -file "*/sw_types.svh"
 // asynchronous resets.
 lint_off -rule SYNCASYNCNET -file "*/sw_psn.sv" -match "*'rst_n'"
 lint_off -rule SYNCASYNCNET -file "*/sw_psn.sv" -match "*'trst_n'"
+lint_off -rule SYNCASYNCNET -file "*/sw_psn.sv" -match "*'clk_rst_n'"
+
+// The last flop of a release synchronizer is the asynchronous reset of its
+// domain and is loaded from the flop before it, which is the intended use.
+lint_off -rule SYNCASYNCNET -file "*/sw_rst_sync.sv" -match "*_rst_sync.stage'"
 
 // ----------------------------------------------------------------------------
 // Bits without a use

@@ -22,6 +22,7 @@ module sw_framer #(
     output logic                                   locked,
     output logic                                   prov,
     output logic                                   hunt_expired,
+    output logic                                   idle,
     output sw_pkg::sw_events_t                     events
 );
 
@@ -667,6 +668,49 @@ module sw_framer #(
   assign locked       = (fstate_q == F_LOCKED);
   assign prov         = (fstate_q == F_PROV);
   assign hunt_expired = hunt_expired_q;
+
+  // --------------------------------------------------------------------------
+  // Idle input
+  // --------------------------------------------------------------------------
+
+  // Beats since the end of a frame whose bits can no longer start a sync
+  // word. Only a frame that ends in LOCKED, or a provisional frame that
+  // passes, clears the count, because a hunting tracker may still find a sync
+  // word that overlaps the end of any other frame.
+  localparam int unsigned SINCE_W = $clog2(2 * WORD_BEATS);
+  localparam logic [SINCE_W-1:0] SINCE_MAX = SINCE_W'(2 * WORD_BEATS - 1);
+
+  logic [   SINCE_W-1:0] since_end_q;
+  logic [WORD_BEATS-1:0] sync_begun;
+  logic [WORD_BEATS-1:0] sync_whole;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_end_q <= '0;
+    end else if (s3_valid_q) begin
+      if (p_frame_end && ((fstate_q == F_LOCKED) || ((fstate_q == F_PROV) && p_crc_ok))) begin
+        since_end_q <= '0;
+      end else if (since_end_q != SINCE_MAX) begin
+        since_end_q <= since_end_q + 1'b1;
+      end
+    end
+  end
+
+  // Newest beats that begin a sync word
+  assign sync_begun[0] = 1'b0;
+  for (genvar k = 1; k < WORD_BEATS; k++) begin : g_sync_begun
+    assign sync_begun[k] = (since_end_q >= SINCE_W'(k)) &&
+        (window_q[63-:k*W] == SW_SYNC_WORD[k*W-1:0]);
+  end
+
+  // A whole sync word followed by part of a header
+  for (genvar m = 0; m < WORD_BEATS; m++) begin : g_sync_whole
+    assign sync_whole[m] = (since_end_q >= SINCE_W'(WORD_BEATS + m)) &&
+        (window_q[63-m*W-:32] == SW_SYNC_WORD);
+  end
+
+  assign idle = !in_valid && !in_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
+      (in_use == '0) && (sync_begun == '0) && (sync_whole == '0);
 
   // --------------------------------------------------------------------------
   // Assertions

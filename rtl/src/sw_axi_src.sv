@@ -283,8 +283,8 @@ module sw_axi_src #(
   end
 
   assign frame_failed = (fetch_state == FETCH_CHECK) && !aborting &&
-      (resp_bad || (!too_long && (check_bad || crc != CRC_RESIDUE)));
-  assign frame_good = (fetch_state == FETCH_CHECK) && !aborting && !frame_failed && !too_long;
+      (resp_bad || too_long || check_bad || (crc != CRC_RESIDUE));
+  assign frame_good = (fetch_state == FETCH_CHECK) && !aborting && !frame_failed;
   assign give_up = frame_failed && (retries == retry_limit);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -378,16 +378,11 @@ module sw_axi_src #(
       if (frame_failed) begin
         if (give_up) begin
           stopping   <= 1'b1;
-          error_code <= resp_bad ? CODE_RESPONSE : CODE_CHECK;
+          error_code <= resp_bad ? CODE_RESPONSE : (too_long ? CODE_LENGTH : CODE_CHECK);
           error_addr <= fetch_addr;
         end else begin
           retries <= retries + 1'b1;
         end
-      end
-      if ((fetch_state == FETCH_CHECK) && too_long && !resp_bad && !aborting) begin
-        stopping   <= 1'b1;
-        error_code <= CODE_LENGTH;
-        error_addr <= fetch_addr;
       end
       if (frame_good) begin
         retries        <= '0;

@@ -184,13 +184,15 @@ module sw_src_regs #(
   // Status and interrupts
   // --------------------------------------------------------------------------
 
+  localparam int unsigned IRQ_W = 3;
+
   logic              done_flag;
   logic              error_flag;
   logic              aborted_flag;
   logic [CODE_W-1:0] code;
-  logic [       1:0] irq_status;
-  logic [       1:0] irq_enable;
-  logic [       1:0] irq_clear;
+  logic [ IRQ_W-1:0] irq_status;
+  logic [ IRQ_W-1:0] irq_enable;
+  logic [ IRQ_W-1:0] irq_clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,7 +215,7 @@ module sw_src_regs #(
     end
   end
 
-  assign irq_clear = (do_write && is_irq_status && access_strb[0]) ? access_wdata[1:0] : 2'b00;
+  assign irq_clear = (do_write && is_irq_status && access_strb[0]) ? access_wdata[IRQ_W-1:0] : '0;
 
   // A clear loses to an event in the same cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -222,8 +224,8 @@ module sw_src_regs #(
       irq_enable <= '0;
       irq        <= 1'b0;
     end else begin
-      irq_status <= (irq_status & ~irq_clear) | {run_error, run_done};
-      if (do_write && is_irq_enable && access_strb[0]) irq_enable <= access_wdata[1:0];
+      irq_status <= (irq_status & ~irq_clear) | {run_aborted, run_error, run_done};
+      if (do_write && is_irq_enable && access_strb[0]) irq_enable <= access_wdata[IRQ_W-1:0];
       irq <= |(irq_status & irq_enable);
     end
   end
@@ -272,8 +274,8 @@ module sw_src_regs #(
         rdata[3]    = error_flag;
         rdata[4]    = aborted_flag;
         rdata[10:8] = code;
-      end else if (is_irq_status) rdata[1:0] = irq_status;
-      else if (is_irq_enable) rdata[1:0] = irq_enable;
+      end else if (is_irq_status) rdata[IRQ_W-1:0] = irq_status;
+      else if (is_irq_enable) rdata[IRQ_W-1:0] = irq_enable;
       else if (is_base) rdata = {base_addr, 2'b00};
       else if (is_count) rdata = 32'(frame_count);
       else if (is_retry) rdata = 32'(retry_limit);

@@ -69,6 +69,25 @@ module sw_psn #(
   localparam int unsigned WRITERS = 3;
 
   // --------------------------------------------------------------------------
+  // Reset release
+  // --------------------------------------------------------------------------
+
+  logic clk_rst_n;
+  logic tck_rst_n;
+
+  sw_rst_sync u_clk_rst_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(clk_rst_n)
+  );
+
+  sw_rst_sync u_tck_rst_sync (
+      .clk      (tck),
+      .rst_n_in (trst_n),
+      .rst_n_out(tck_rst_n)
+  );
+
+  // --------------------------------------------------------------------------
   // Configuration
   // --------------------------------------------------------------------------
 
@@ -112,6 +131,7 @@ module sw_psn #(
   // --------------------------------------------------------------------------
 
   logic                                 src_active;
+  logic                                 framer_idle;
   logic                                 src_valid;
   logic       [       W-1:0]            src_data;
   logic                                 framer_in_valid;
@@ -159,7 +179,7 @@ module sw_psn #(
       .cfg_rsp_t(cfg_rsp_t)
   ) u_regs (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (clk_rst_n),
       .apb_req       (apb_req),
       .apb_rsp       (apb_rsp),
       .tap_req       (tap_cfg_req),
@@ -193,13 +213,13 @@ module sw_psn #(
       .cfg_rsp_t(cfg_rsp_t)
   ) u_tap_cfg (
       .tck    (tck),
-      .trst_n (trst_n),
+      .trst_n (tck_rst_n),
       .tms    (tms),
       .tdi    (tdi),
       .tdo    (tdo),
       .tdo_en (tdo_en),
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (clk_rst_n),
       .cfg_req(tap_cfg_req),
       .cfg_rsp(tap_cfg_rsp)
   );
@@ -212,7 +232,7 @@ module sw_psn #(
       .cfg_rsp_t(cfg_rsp_t)
   ) u_slot_sched (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (clk_rst_n),
       .cfg_req       (cfg_req),
       .cfg_rsp       (sched_cfg_rsp),
       .bank          (bank),
@@ -240,12 +260,12 @@ module sw_psn #(
       .cfg_rsp_t(cfg_rsp_t)
   ) u_axi_src (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (clk_rst_n),
       .axi_req  (axi_req),
       .axi_rsp  (axi_rsp),
       .bank     (bank),
       .hold     (capture_active),
-      .pins_idle(~|framer_in_use),
+      .pins_idle(framer_idle),
       .active   (src_active),
       .out_valid(src_valid),
       .out_data (src_data),
@@ -254,9 +274,7 @@ module sw_psn #(
       .irq      (src_irq)
   );
 
-  // Framer input select. A pin frame whose header the framer has not yet
-  // accepted is cut short when the source takes over, so the pins must be
-  // quiet before a run is started.
+  // Framer input select
   assign framer_in_valid = src_active ? src_valid : pkt_in_valid;
   assign framer_in_data  = src_active ? src_data : pkt_in_data;
 
@@ -270,7 +288,7 @@ module sw_psn #(
       .fstream_t(fstream_t)
   ) u_framer (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (clk_rst_n),
       .in_valid    (framer_in_valid),
       .in_data     (framer_in_data),
       .bank        (bank),
@@ -283,6 +301,7 @@ module sw_psn #(
       .locked      (locked),
       .prov        (prov),
       .hunt_expired(hunt_expired),
+      .idle        (framer_idle),
       .events      (framer_events)
   );
 
@@ -295,7 +314,7 @@ module sw_psn #(
       .ebeat_t  (ebeat_t)
   ) u_shift_seq (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (clk_rst_n),
       .in            (fstream),
       .bank          (bank),
       .cmd           (cmd_root),
@@ -318,7 +337,7 @@ module sw_psn #(
       .ersp_t (ersp_t)
   ) u_egress (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (clk_rst_n),
       .in          (ebeat),
       .resolved_psn(resolved_psn),
       .egress_psn  (egress_psn),
@@ -343,7 +362,7 @@ module sw_psn #(
       .LEAVES(NODES)
   ) u_cmd_tree (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(clk_rst_n),
       .root (cmd_root),
       .leaf (cmd_leaf)
   );
@@ -354,7 +373,7 @@ module sw_psn #(
       .LEAVES(NODES)
   ) u_ereq_tree (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(clk_rst_n),
       .root (ereq_root),
       .leaf (ereq_leaf)
   );
@@ -365,7 +384,7 @@ module sw_psn #(
       .LEAVES(NODES)
   ) u_cfg_tree (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(clk_rst_n),
       .root (cfg_req),
       .leaf (node_cfg_req)
   );
@@ -376,7 +395,7 @@ module sw_psn #(
       .LEAVES(NODES)
   ) u_ersp_tree (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(clk_rst_n),
       .leaf (ersp_leaf),
       .root (ersp_root)
   );
@@ -387,7 +406,7 @@ module sw_psn #(
       .LEAVES(NODES)
   ) u_nstat_tree (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(clk_rst_n),
       .leaf (nstat_leaf),
       .root (nstat_root)
   );
@@ -398,7 +417,7 @@ module sw_psn #(
       .LEAVES(NODES)
   ) u_cfg_rsp_tree (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(clk_rst_n),
       .leaf (node_cfg_rsp_leaf),
       .root (node_cfg_rsp)
   );
@@ -423,7 +442,7 @@ module sw_psn #(
         .cfg_rsp_t (cfg_rsp_t)
     ) u_node (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_n         (clk_rst_n),
         .cmd           (cmd_leaf[n]),
         .ereq          (ereq_leaf[n]),
         .bank          (bank),
@@ -467,7 +486,7 @@ module sw_psn #(
       .cfg_rsp_t (cfg_rsp_t)
   ) u_fuse_ctrl (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (clk_rst_n),
       .fuse_req     (fuse_req),
       .fuse_rsp     (fuse_rsp),
       .rec_valid    (fuse_rec_valid),
@@ -519,7 +538,7 @@ module sw_psn #(
         .cfg_rsp_t(cfg_rsp_t)
     ) u_bist_group (
         .clk       (clk),
-        .rst_n     (rst_n),
+        .rst_n     (clk_rst_n),
         .mem_req   (mem_req[g*MEMS+:MEMS]),
         .mem_rsp   (mem_rsp[g*MEMS+:MEMS]),
         .repair    (chain_repair),
@@ -550,7 +569,7 @@ module sw_psn #(
         .WRITERS (WRITERS)
     ) u_repair_chain (
         .clk          (clk),
-        .rst_n        (rst_n),
+        .rst_n        (clk_rst_n),
         .wr_valid     (wr_valid),
         .wr_ready     (wr_ready),
         .wr_mem       (wr_mem),
@@ -577,9 +596,9 @@ module sw_psn #(
 
 `ifndef SYNTHESIS
   a_out_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pkt_out_valid));
+  assert property (@(posedge clk) disable iff (!clk_rst_n) !$isunknown(pkt_out_valid));
   a_core_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> core_req == '0);
+  assert property (@(posedge clk) !clk_rst_n |-> core_req == '0);
   logic [GROUPS-1:0] bist_ready;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_bist_ready
@@ -587,13 +606,13 @@ module sw_psn #(
   end
 
   a_one_bus_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!clk_rst_n) $onehot0(
       {sched_cfg_rsp.ready, node_cfg_rsp.ready, src_cfg_rsp.ready, fuse_cfg_rsp.ready, bist_ready}
   ));
   a_mem_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> mem_req == '0);
+  assert property (@(posedge clk) !clk_rst_n |-> mem_req == '0);
   a_repair_done_not_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !repair_done);
+  assert property (@(posedge clk) !clk_rst_n |-> !repair_done);
 `endif
 
 endmodule

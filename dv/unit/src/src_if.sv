@@ -24,4 +24,14 @@ interface src_if #(
   sw_axi_rsp_t                 axi_rsp;
   longint unsigned             cycle;
 
+  // Pins and framer for the handover tests
+  logic                        use_framer;
+  logic                        pin_valid;
+  logic                [W-1:0] pin_data;
+  logic                        framer_in_valid;
+  logic                [W-1:0] framer_in_data;
+  logic                        framer_idle;
+  logic                        verdict_valid;
+  logic                        verdict_ok;
+
 endinterface

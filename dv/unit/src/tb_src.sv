@@ -17,6 +17,10 @@ module tb_src;
 
   src_if #(.W(W)) vif (.clk(clk));
 
+  logic pins_idle;
+
+  assign pins_idle = vif.use_framer ? vif.framer_idle : vif.pins_idle;
+
   // --------------------------------------------------------------------------
   // Design and memory
   // --------------------------------------------------------------------------
@@ -35,7 +39,7 @@ module tb_src;
       .axi_rsp  (vif.axi_rsp),
       .bank     (vif.bank),
       .hold     (vif.hold),
-      .pins_idle(vif.pins_idle),
+      .pins_idle(pins_idle),
       .active   (vif.active),
       .out_valid(vif.out_valid),
       .out_data (vif.out_data),
@@ -53,6 +57,46 @@ module tb_src;
       .axi_req(vif.axi_req),
       .axi_rsp(vif.axi_rsp)
   );
+
+  // --------------------------------------------------------------------------
+  // Input select and framer
+  // --------------------------------------------------------------------------
+
+  sw_build_pkg::fstream_t fstream;
+  logic       [      1:0] framer_in_use;
+  logic                   framer_accept_valid;
+  logic                   framer_accept_bank;
+  logic                   framer_locked;
+  logic                   framer_prov;
+  logic                   framer_hunt_expired;
+  sw_events_t             framer_events;
+
+  assign vif.framer_in_valid = vif.active ? vif.out_valid : vif.pin_valid;
+  assign vif.framer_in_data  = vif.active ? vif.out_data : vif.pin_data;
+
+  sw_framer #(
+      .CFG(CFG)
+  ) u_framer (
+      .clk         (clk),
+      .rst_n       (vif.rst_n),
+      .in_valid    (vif.framer_in_valid),
+      .in_data     (vif.framer_in_data),
+      .bank        (vif.bank),
+      .seq_window  (8'd16),
+      .hunt_limit  (24'd4096),
+      .out         (fstream),
+      .accept_valid(framer_accept_valid),
+      .accept_bank (framer_accept_bank),
+      .in_use      (framer_in_use),
+      .locked      (framer_locked),
+      .prov        (framer_prov),
+      .hunt_expired(framer_hunt_expired),
+      .idle        (vif.framer_idle),
+      .events      (framer_events)
+  );
+
+  assign vif.verdict_valid = fstream.vrd_valid;
+  assign vif.verdict_ok    = fstream.vrd_crc_ok;
 
   always @(posedge clk) vif.cycle <= vif.cycle + 1;
 
@@ -86,6 +130,9 @@ module tb_src;
     vif.cfg_req   = '0;
     vif.hold      = 1'b0;
     vif.pins_idle = 1'b1;
+    vif.use_framer = 1'b0;
+    vif.pin_valid = 1'b0;
+    vif.pin_data  = '0;
     vif.bank      = '0;
     // A falling edge, so that the asynchronous reset takes random state
     #1 vif.rst_n = 1'b0;

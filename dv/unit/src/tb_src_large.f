@@ -5,6 +5,8 @@ rtl/build/large/sw_build_pkg.sv
 rtl/common/sw_fifo.sv
 rtl/common/sw_ram_sp.sv
 rtl/framer/sw_crc32c.sv
+rtl/framer/sw_delin.sv
+rtl/framer/sw_framer.sv
 rtl/src/sw_axi_rd.sv
 rtl/src/sw_src_regs.sv
 rtl/src/sw_axi_src.sv

@@ -142,6 +142,10 @@ package tb_src_pkg;
     int                             passed;
     int                             failed;
     logic                   [W-1:0] got          [$];
+    longint unsigned                got_cycle    [$];
+    logic                   [W-1:0] stream       [$];
+    int                             verdicts_ok;
+    int                             verdicts_bad;
     int                             hold_percent;
     bit                             monitor_on;
     int                             seq;
@@ -214,7 +218,15 @@ package tb_src_pkg;
       fork
         forever begin
           @(posedge vif.clk);
-          if (vif.rst_n && vif.out_valid && monitor_on) got.push_back(vif.out_data);
+          if (vif.rst_n && vif.out_valid && monitor_on) begin
+            got.push_back(vif.out_data);
+            got_cycle.push_back(vif.cycle);
+          end
+          if (vif.rst_n && vif.use_framer) begin
+            if (vif.framer_in_valid) stream.push_back(vif.framer_in_data);
+            if (vif.verdict_valid && vif.verdict_ok) verdicts_ok++;
+            if (vif.verdict_valid && !vif.verdict_ok) verdicts_bad++;
+          end
         end
         forever begin
           @(negedge vif.clk);
@@ -289,18 +301,30 @@ package tb_src_pkg;
       vif.bank[0].plen  = $bits(vif.bank[0].plen)'(P0);
       vif.bank[1].valid = valid1;
       vif.bank[1].plen  = $bits(vif.bank[1].plen)'(P1);
+      vif.bank[0].limit = '1;
+      vif.bank[1].limit = '1;
     endfunction
 
     task automatic start_run(int unsigned base_word, int count, int retry);
       got.delete();
+      got_cycle.delete();
       store.clear_stats();
       write(R_BASE, base_word << 2);
       write(R_COUNT, count);
       write(R_RETRY, retry);
-      write(R_IRQ_STATUS, 32'h3);
-      write(R_IRQ_ENABLE, 32'h3);
+      write(R_IRQ_STATUS, 32'h7);
+      write(R_IRQ_ENABLE, 32'h7);
       write(R_CTRL, 32'h1);
     endtask
+
+    // Header corruption that keeps HCRC valid and sets COUNT to its maximum
+    function logic [31:0] long_header_mask(src_frame frame);
+      logic [31:0] mask;
+      mask        = '0;
+      mask[19:8]  = ~frame.header[19:8];
+      mask[7:0]   = ref_hcrc(mask) ^ ref_hcrc(32'h0);
+      return mask;
+    endfunction
 
     task automatic wait_irq(string name);
       int waited;
@@ -534,17 +558,52 @@ package tb_src_pkg;
       wait_irq("too long");
       expect_beats(frames, 2, "too long");
       expect_end(CODE_LENGTH, 2, frames[2].addr, "too long");
+      expect_reg(R_REFETCHES, 3, "too long");
+      expect_reg(R_CHECK_ERRORS, 4, "too long");
+      check(store.beats == frames[0].words() + frames[1].words() + 4 * 3, $sformatf(
+            "too long: %0d words read, payload of the long frame read", store.beats));
 
       // A frame naming a bank that is not valid is refused the same way
       set_banks(0);
       make_frames(frames, 2, 5, 20);
       frames[0] = new(1, 4, 0, 1, 1);
       place(frames, MEM_BASE_WORD + 24000);
-      start_run(MEM_BASE_WORD + 24000, frames.size(), 3);
+      start_run(MEM_BASE_WORD + 24000, frames.size(), 1);
       wait_irq("bank not valid");
       expect_beats(frames, 0, "bank not valid");
       expect_end(CODE_LENGTH, 0, frames[0].addr, "bank not valid");
+      expect_reg(R_REFETCHES, 1, "bank not valid");
       set_banks(1);
+    endtask
+
+    // A corrupted header that passes HCRC but decodes as longer than a bank
+    // is read again like any other failed frame.
+    task automatic test_header_too_long();
+      src_frame frames[$];
+      make_frames(frames, 6, 2, 40);
+      place(frames, MEM_BASE_WORD + 22000);
+      store.defaults();
+      store.corrupt(frames[2].addr + 1, long_header_mask(frames[2]), 1);
+      store.corrupt(frames[4].addr + 1, long_header_mask(frames[4]), 2);
+      start_run(MEM_BASE_WORD + 22000, frames.size(), 3);
+      wait_irq("long header");
+      expect_beats(frames, frames.size(), "long header");
+      expect_end(0, frames.size(), 0, "long header");
+      expect_reg(R_REFETCHES, 3, "long header");
+      expect_reg(R_CHECK_ERRORS, 3, "long header");
+      expect_reg(R_RESP_ERRORS, 0, "long header");
+
+      // Past the limit the run ends with the length code
+      make_frames(frames, 4, 2, 40);
+      place(frames, MEM_BASE_WORD + 23000);
+      store.defaults();
+      store.corrupt(frames[1].addr + 1, long_header_mask(frames[1]), 3);
+      start_run(MEM_BASE_WORD + 23000, frames.size(), 2);
+      wait_irq("long header limit");
+      expect_beats(frames, 1, "long header limit");
+      expect_end(CODE_LENGTH, 1, frames[1].addr, "long header limit");
+      expect_reg(R_REFETCHES, 2, "long header limit");
+      expect_reg(R_CHECK_ERRORS, 3, "long header limit");
     endtask
 
     task automatic test_largest_frame();
@@ -591,6 +650,8 @@ package tb_src_pkg;
       read(R_STATUS, status);
       check(status[ST_ABORTED] && !status[ST_DONE] && !status[ST_ERROR] && !status[ST_ACTIVE],
             $sformatf("abort: status 0x%08h", status));
+      expect_reg(R_IRQ_STATUS, 32'h4, "abort");
+      check(vif.irq, "abort: no interrupt");
       delivered = whole_frames(frames);
       check(delivered >= 2 && delivered < frames.size(), $sformatf(
             "abort: %0d beats are not whole frames after the second", got.size()));
@@ -731,6 +792,16 @@ package tb_src_pkg;
       read(R_STATUS, status);
       check(status[ST_ABORTED] && !status[ST_DONE] && !status[ST_ERROR] && !status[ST_ACTIVE],
             $sformatf("split header abort: status 0x%08h", status));
+      expect_reg(R_IRQ_STATUS, 32'h4, "split header abort");
+      write(R_IRQ_ENABLE, 32'h3);
+      check(!vif.irq, "split header abort: interrupt with ABORTED masked");
+      write(R_IRQ_ENABLE, 32'h4);
+      cycles(2);
+      check(vif.irq, "split header abort: no interrupt with ABORTED enabled");
+      write(R_IRQ_STATUS, 32'h4);
+      cycles(2);
+      expect_reg(R_IRQ_STATUS, 0, "split header abort");
+      check(!vif.irq, "split header abort: interrupt stays after clear");
       check(got.size() == 0, $sformatf("split header abort: %0d beats sent", got.size()));
       expect_reg(R_SENT, 0, "split header abort");
       check(store.violations == 0, "split header abort: AXI rule violations");
@@ -740,6 +811,116 @@ package tb_src_pkg;
       wait_irq("split header");
       expect_beats(frames, frames.size(), "split header");
       expect_end(0, frames.size(), 0, "split header");
+    endtask
+
+    // A pin frame stops after a few beats while a run starts. The source must
+    // not take the framer input until the pin frame has ended, so the framer
+    // sees the whole pin frame and then the source's frames.
+    task automatic handover(int stop_after, int pause, string name);
+      src_frame pin;
+      src_frame frames[$];
+      logic [W-1:0] expected[$];
+      bit early;
+      pin = new(1, 3, seq, 1, 1);
+      seq = (seq + 1) % 256;
+      frames.delete();
+      for (int i = 0; i < 3; i++) begin
+        frames.push_back(new($urandom_range(1), $urandom_range(12, 1), seq, 1, 1));
+        seq = (seq + 1) % 256;
+      end
+      place(frames, MEM_BASE_WORD + 56000);
+      store.defaults();
+      stream.delete();
+      verdicts_ok  = 0;
+      verdicts_bad = 0;
+
+      // The first beats of the pin frame
+      for (int k = 0; k < stop_after; k++) begin
+        @(negedge vif.clk);
+        vif.pin_valid = 1'b1;
+        vif.pin_data  = pin.beat(k);
+      end
+      @(negedge vif.clk);
+      vif.pin_valid = 1'b0;
+      vif.pin_data  = '0;
+
+      // A run starts and its first frame is checked while the pins pause
+      start_run(MEM_BASE_WORD + 56000, frames.size(), 3);
+      early = 0;
+      repeat (pause) begin
+        @(posedge vif.clk);
+        if (vif.active) early = 1;
+      end
+      check(!early || stop_after == pin.beats(), $sformatf(
+            "%s: source took the input %0d beats into a pin frame", name, stop_after));
+
+      // The rest of the pin frame, unless the source has the input
+      for (int k = stop_after; k < pin.beats(); k++) begin
+        @(negedge vif.clk);
+        vif.pin_valid = 1'b1;
+        vif.pin_data  = pin.beat(k);
+      end
+      @(negedge vif.clk);
+      vif.pin_valid = 1'b0;
+      vif.pin_data  = '0;
+
+      wait_irq(name);
+      cycles(64);
+      for (int k = 0; k < pin.beats(); k++) expected.push_back(pin.beat(k));
+      foreach (frames[i]) for (int k = 0; k < frames[i].beats(); k++) expected.push_back(frames[i].beat(k));
+      check(stream == expected, $sformatf(
+            "%s: framer input of %0d beats is not the pin frame and %0d frames (%0d beats)",
+            name, stream.size(), frames.size(), expected.size()));
+      check(verdicts_ok >= 1 && verdicts_bad == 0, $sformatf(
+            "%s: framer verdicts %0d passed, %0d failed", name, verdicts_ok, verdicts_bad));
+      expect_end(0, frames.size(), 0, name);
+    endtask
+
+    task automatic test_handover();
+      int beats;
+      src_frame probe;
+      probe = new(1, 3, 0, 1, 1);
+      beats = probe.beats();
+      vif.use_framer = 1'b1;
+      // Inside the sync word, inside the header, in the header check and in
+      // the payload, and a whole frame
+      for (int k = 1; k <= 2 * 32 / W + 3; k++) begin
+        handover(k, 300, $sformatf("handover %0d", k));
+      end
+      handover(beats, 300, "handover whole frame");
+      vif.use_framer = 1'b0;
+    endtask
+
+    // Output cycles lost between frames when memory keeps up
+    task automatic test_frame_gap();
+      src_frame frames[$];
+      int first_beat;
+      int gap_min;
+      int gap_max;
+      int gap_sum;
+      make_frames(frames, 10, 40, 80);
+      place(frames, MEM_BASE_WORD + 58000);
+      store.defaults();
+      store.latency_min = 2;
+      store.latency_max = 2;
+      start_run(MEM_BASE_WORD + 58000, frames.size(), 3);
+      wait_irq("frame gap");
+      expect_beats(frames, frames.size(), "frame gap");
+      expect_end(0, frames.size(), 0, "frame gap");
+      gap_min    = 1 << 30;
+      gap_max    = 0;
+      gap_sum    = 0;
+      first_beat = 0;
+      for (int i = 1; i < frames.size() && got_cycle.size() == got.size(); i++) begin
+        int gap;
+        first_beat += frames[i-1].beats();
+        gap = int'(got_cycle[first_beat] - got_cycle[first_beat-1]) - 1;
+        gap_min = (gap < gap_min) ? gap : gap_min;
+        gap_max = (gap > gap_max) ? gap : gap_max;
+        gap_sum += gap;
+      end
+      $display("SOURCE_FRAME_GAP: %0d to %0d idle cycles between frames, %0d in %0d gaps",
+               gap_min, gap_max, gap_sum, frames.size() - 1);
     endtask
 
     task automatic run();
@@ -759,10 +940,13 @@ package tb_src_pkg;
       test_ready_after_valid();
       test_hold();
       test_too_long();
+      test_header_too_long();
       test_largest_frame();
       test_abort();
       test_abort_split_header();
       test_reset();
+      test_handover();
+      test_frame_gap();
     endtask
   endclass
 

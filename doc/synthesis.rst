@@ -55,9 +55,13 @@ The table lists the timing exceptions and their reasons.
    * - ``clk`` and ``tck`` asynchronous
      - The two domains meet only in the synchronizer wrappers and the
        configuration handshake.
-   * - False path from ``rst_n`` and ``trst_n``
-     - Reset nets have no buffer tree before placement. The layout times them
-       (``TIME_RESETS=1``).
+   * - False path from ``rst_n`` and ``trst_n``, at every step
+     - The ports reach only the release synchronizers, whose assertion is
+       asynchronous and whose release is retimed to the domain clock.
+   * - False path to every asynchronous reset pin, before placement only
+     - The synchronized reset nets have no buffer tree before placement. From
+       placement on the layout sets ``TIME_RESETS=1`` and their recovery and
+       removal checks are timed.
 
 Clocks are ideal. No uncertainty or derate is set.
 

@@ -49,9 +49,16 @@ set_output_delay -min $tck_out_min -clock tck $tap_outputs
 # Resets
 # ----------------------------------------------------------------------------
 
-# Reset ports stay untimed until placement, because their nets have no buffer
-# tree before then and one unbuffered net would set the worst slack of the
-# design. The layout sets TIME_RESETS to 1 for the steps from placement on.
+# The reset ports reach only the asynchronous inputs of their release
+# synchronizers. Assertion is asynchronous by design and the synchronizer
+# retimes the release, so no path from the ports is timed at any step.
+set_false_path -from [get_ports {rst_n trst_n}]
+
+# The synchronizer outputs reset every other flop of their domain, and their
+# recovery and removal checks are real paths. They stay untimed until
+# placement, because the nets have no buffer tree before then and one
+# unbuffered net would set the worst slack of the design. The layout sets
+# TIME_RESETS to 1 for the steps from placement on.
 if {![info exists ::env(TIME_RESETS)] || $::env(TIME_RESETS) != 1} {
-  set_false_path -from [get_ports {rst_n trst_n}]
+  set_false_path -to [all_registers -async_pins]
 }

@@ -78,6 +78,10 @@ class sw_tap_driver;
   int unsigned                 crc_errors;
   int unsigned                 poll_timeouts;
   int unsigned                 max_polls;
+  // Rising TCK edges after trst_n rises that the design ignores, and how
+  // many of them are still to come
+  int unsigned                 release_edges;
+  int unsigned                 release_left;
 
   function new(virtual sw_tap_if vif, int unsigned num_nodes, int unsigned num_groups);
     this.vif        = vif;
@@ -87,6 +91,8 @@ class sw_tap_driver;
     open            = new[mailboxes];
     tck_period      = 50.0;
     max_polls       = 200;
+    release_edges   = 0;
+    release_left    = 0;
     reset_model();
   endfunction
 
@@ -136,6 +142,7 @@ class sw_tap_driver;
       forever begin
         @(negedge vif.trst_n);
         reset_model();
+        release_left = release_edges;
       end
     join_none
   endtask
@@ -152,6 +159,7 @@ class sw_tap_driver;
     tdo     = vif.tdo;
     vif.tck = 1'b1;
     if (!vif.trst_n) reset_model();
+    else if (release_left > 0) release_left--;
     else state = next_state(state, tms);
     if (state == TEST_LOGIC_RESET) reset_model();
     #(tck_period / 2);
@@ -173,14 +181,21 @@ class sw_tap_driver;
     repeat (5) clock_tms(1'b1);
   endtask
 
+  // Edges still ignored after trst_n, with TMS high
+  task leave_release();
+    while (release_left > 0) clock_tms(1'b1);
+  endtask
+
   // Leaves the TAP in Run-Test/Idle for exactly count rising edges, the
   // last of which is taken by the next scan
   task rti(int unsigned count);
     if (count == 0) return;
+    leave_release();
     repeat (count) clock_tms(1'b0);
   endtask
 
   task goto_select_dr();
+    leave_release();
     case (state)
       TEST_LOGIC_RESET: begin
         clock_tms(1'b0);

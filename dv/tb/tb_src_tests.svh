@@ -370,14 +370,15 @@ class tb_src_tests extends tb_tap_tests;
     src_run(expected, "src_errors limit 0", 0, 0);
     rewind(0);
 
-    // Frame naming a bank that is not valid
+    // Frame naming a bank that is not valid, refetched as any failed check
     all.delete();
     add_single(0, all);
     all.push_back(env.gen.empty_frame(1, env.shadow[1], 1, 1));
     source.place(all, 'h5000, rng);
-    source.slots[1].first_reads = 1;
+    source.slots[1].first_reads = 4;
     expected = stopped_outcome(1, 3);
-    expected.check_errors_free = 1;
+    expected.refetches = 3;
+    expected.check_errors = 4;
     src_run(expected, "src_errors invalid bank", 3, 1);
     rewind(1);
     captured += 1;

@@ -28,7 +28,8 @@ class tb_tap_host extends sw_tap_driver;
 
   function new(virtual sw_tap_if vif, int unsigned num_nodes, int unsigned num_groups);
     super.new(vif, num_nodes, num_groups);
-    pending_open = new[mailboxes];
+    pending_open  = new[mailboxes];
+    release_edges = 2;
   endfunction
 
   function int unsigned node_mailbox(int unsigned node);

@@ -997,7 +997,7 @@ class tb_tap_tests extends tb_tests;
         #1;
       end
 
-      // The first TCK cycle after release is a normal TAP cycle
+      // The first TCK cycle after the release synchronizer is a normal TAP cycle
       check_ir(sw_tap_driver::IR_CONFIG, 0, 0, $sformatf("%s, IR scan right after release", what));
       capture_checked(status, $sformatf("%s, SIBs after release", what));
       open_list(used, next_open);

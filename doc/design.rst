@@ -242,3 +242,61 @@ Validation rule 6 needs every node's chain lengths. On ``lencheck_start`` with
 a bank number, each node compares its chains against that bank's L and count,
 one chain per cycle, and presents ``lencheck_ok`` within ``C_MAX + 4`` cycles.
 The scheduler reads it during its node pass.
+
+7 Resets
+========
+
+``sw_psn`` passes each reset port through one ``sw_rst_sync`` of two flops,
+clocked by its own domain: ``u_clk_rst_sync`` on ``clk`` gives ``clk_rst_n``
+and ``u_tck_rst_sync`` on ``tck`` gives ``tck_rst_n``. Every other flop of a
+domain, the crossing wrappers ``sw_sync`` included, is reset by the
+synchronizer output, and the ports reach nothing else. Section 11 of the
+interface specification gives the release latency seen at the ports.
+
+The constraints never time a path from the reset ports. The synchronizer
+outputs are timed as recovery and removal paths from placement on, once the
+reset nets have buffer trees.
+
+8 In-System Source
+==================
+
+The source is built from three parts, listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Module
+     - Function
+   * - Fetch
+     - ``sw_axi_src``
+     - Reads each frame in a head and a body segment, checks it on arrival,
+       decides pass, refetch or stop, and fills the two banks in turn
+   * - Burst engine
+     - ``sw_axi_rd``
+     - Splits a segment into INCR bursts, tracks up to four of them and
+       returns the read data
+   * - Reader and output
+     - ``sw_axi_src``
+     - Reads checked frames from the banks into a four-word stage and sends
+       them as beats
+
+The frame length takes four cycles after the header word arrives. The header
+word is registered, COUNT is multiplied by the low and the high half of P
+separately, the two partial products are added with the fixed fields and the
+rounding to whole beats, and the beats are turned into words. The burst
+engine registers each segment before it splits it into bursts, so the
+address and length arithmetic of the fetch logic is kept off the burst
+address path.
+
+The reader runs one frame ahead of the output. Once every word of frame n
+has been read, it starts on frame n + 1 in the other bank if that frame has
+been checked, and the output starts frame n + 1 in the cycle after the last
+beat of frame n. An abort stops the reader unless it is reading the frame
+being sent. Words already read for a frame that the abort drops are taken out
+of the stage without being sent.
+
+The source takes the framer input only when the framer's ``idle`` output is
+high (interface specification section 16.5). The framer raises ``idle`` from
+its input pipeline, its open frames and a check of the newest beats of its
+sync window against the start of the sync word.

@@ -69,19 +69,39 @@ module sw_axi_rd #(
   // OUTSTANDING bursts are in flight.
   assign issue = (words_left != '0) && !stop && !track_full && (!ar_valid || axi_rsp.arready);
 
+  // The segment is taken into a register first, which keeps the caller's
+  // address and length arithmetic off the burst address path.
+  logic               load;
+  logic [WADDR_W-1:0] load_addr;
+  logic [WORDS_W-1:0] load_words;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load       <= 1'b0;
+      load_addr  <= '0;
+      load_words <= '0;
+    end else begin
+      load <= seg_start;
+      if (seg_start) begin
+        load_addr  <= seg_addr;
+        load_words <= seg_words;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       addr_page   <= '0;
       addr_offset <= '0;
       page_wrap   <= 1'b0;
       words_left  <= '0;
-    end else if (seg_start) begin
-      addr_page   <= seg_addr[WADDR_W-1:PAGE_W];
-      addr_offset <= seg_addr[PAGE_W-1:0];
-      page_wrap   <= 1'b0;
-      words_left  <= seg_words;
     end else if (stop) begin
       words_left <= '0;
+    end else if (load) begin
+      addr_page   <= load_addr[WADDR_W-1:PAGE_W];
+      addr_offset <= load_addr[PAGE_W-1:0];
+      page_wrap   <= 1'b0;
+      words_left  <= load_words;
     end else if (issue) begin
       addr_page   <= next_addr[WADDR_W-1:PAGE_W];
       addr_offset <= offset_sum[PAGE_W-1:0];
@@ -175,7 +195,7 @@ module sw_axi_rd #(
     if (r_take) beat_data <= axi_rsp.rdata;
   end
 
-  assign idle = (words_left == '0) && track_empty && !beat_valid;
+  assign idle = !load && (words_left == '0) && track_empty && !beat_valid;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -206,7 +226,7 @@ module sw_axi_rd #(
   assert property (@(posedge clk) disable iff (!rst_n)
       r_take |-> axi_rsp.rlast == (beat_index == head_len));
   a_segment_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) seg_start |-> words_left == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) seg_start |-> idle);
   a_outstanding_bound :
   assert property (@(posedge clk) disable iff (!rst_n) track_count <= $bits(
       track_count

@@ -43,10 +43,11 @@ module sw_axi_src #(
   localparam int unsigned BPW_W = (BPW > 1) ? $clog2(BPW) : 1;
   localparam int unsigned W_SHIFT = $clog2(W);
   localparam int unsigned BPW_SHIFT = $clog2(BPW);
-  localparam int unsigned FIXED_BEATS = 3 * 32 / W;
+  localparam int unsigned BEATS_ROUND = 3 * 32 + W - 1;
   localparam int unsigned HEAD_WORDS = 3;
   localparam int unsigned PLEN_W = $clog2(CFG.packet_max) + 1;
   localparam int unsigned PRODUCT_W = SW_COUNT_W + PLEN_W;
+  localparam int unsigned SPLIT = PLEN_W / 2;
   localparam int unsigned FBEATS_W = PRODUCT_W + 1;
   localparam int unsigned FWORDS_W = FBEATS_W;
   localparam int unsigned COUNT_W = 16;
@@ -184,7 +185,7 @@ module sw_axi_src #(
   logic         [SW_COUNT_W-1:0] hdr_count;
   logic         [    PLEN_W-1:0] hdr_plen;
   logic                          hdr_bank_ok;
-  logic         [ PRODUCT_W-1:0] product;
+  logic         [           1:0][PRODUCT_W-1:0] partial;
   logic         [  FBEATS_W-1:0] frame_beats;
   logic         [  FWORDS_W-1:0] frame_words;
   logic         [           1:0] tail_top;
@@ -199,7 +200,7 @@ module sw_axi_src #(
       hdr_count   <= '0;
       hdr_plen    <= '0;
       hdr_bank_ok <= 1'b0;
-      product     <= '0;
+      partial     <= '0;
       frame_beats <= '0;
       frame_words <= '0;
       tail_top    <= '0;
@@ -210,11 +211,18 @@ module sw_axi_src #(
         hdr_plen    <= bank[beat_data[30]].plen;
         hdr_bank_ok <= bank[beat_data[30]].valid;
       end
-      if (len_step[0]) product <= hdr_count * hdr_plen;
+
+      // Partial products of COUNT and P
+      if (len_step[0]) partial[0] <= hdr_count * hdr_plen[SPLIT-1:0];
+      if (len_step[0]) partial[1] <= hdr_count * hdr_plen[PLEN_W-1:SPLIT];
+
+      // Beats, sync, header and CRC included
       if (len_step[1]) begin
-        frame_beats <= FBEATS_W'((FBEATS_W'(product) + FBEATS_W'(W - 1)) >> W_SHIFT) +
-            FBEATS_W'(FIXED_BEATS);
+        frame_beats <= FBEATS_W'(((FBEATS_W'(partial[1]) << SPLIT) + FBEATS_W'(partial[0]) +
+                                  FBEATS_W'(BEATS_ROUND)) >> W_SHIFT);
       end
+
+      // Words and bytes of the last word
       if (len_step[2]) begin
         frame_words <= (frame_beats + FWORDS_W'(BPW - 1)) >> BPW_SHIFT;
         if (BPW == 1) tail_top <= 2'd3;
@@ -224,15 +232,7 @@ module sw_axi_src #(
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      len_known <= 1'b0;
-    end else if (attempt_start) begin
-      len_known <= 1'b0;
-    end else if (len_step[3]) begin
-      len_known <= 1'b1;
-    end
-  end
+  assign len_known = (fetch_state == FETCH_BODY);
 
   // --------------------------------------------------------------------------
   // CRC on arrival
@@ -343,12 +343,13 @@ module sw_axi_src #(
   logic drain_busy;
   logic drain_bank;
   logic drain_end;
+  logic drain_quiet;
   logic run_end;
   logic all_sent;
 
   assign all_sent = (frames_sent == frame_count);
   assign run_end = busy && (all_sent || ((stopping || aborting) && (fetch_state == FETCH_IDLE) &&
-      rd_idle && !drain_busy && (bank_full == '0)));
+      rd_idle && drain_quiet && (bank_full == '0)));
   assign run_done = run_end && all_sent && !aborting;
   assign run_error = run_end && !all_sent && stopping && !aborting;
   assign run_aborted = run_end && aborting;
@@ -405,6 +406,7 @@ module sw_axi_src #(
   logic [            1:0][   FWORDS_W-1:0] bank_words;
   logic                                    fill_write;
   logic                                    drain_read;
+  logic                                    read_bank;
   logic [BANK_ADDR_W-1:0]                  drain_addr;
   logic [            1:0]                  ram_en;
   logic [            1:0]                  ram_we;
@@ -415,7 +417,7 @@ module sw_axi_src #(
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     assign ram_we[b]   = fill_write && (fill_bank == 1'(b));
-    assign ram_en[b]   = ram_we[b] || (drain_read && (drain_bank == 1'(b)));
+    assign ram_en[b]   = ram_we[b] || (drain_read && (read_bank == 1'(b)));
     assign ram_addr[b] = ram_we[b] ? BANK_ADDR_W'(word_index) : drain_addr;
 
     sw_ram_sp #(
@@ -464,8 +466,8 @@ module sw_axi_src #(
   localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_DEPTH + 1);
 
   logic                     drain_go;
-  logic [     FWORDS_W-1:0] words_read;
-  logic [     FBEATS_W-1:0] beats_sent;
+  logic                     read_go;
+  logic [  BANK_ADDR_W-1:0] words_read;
   logic                     read_pending;
   logic [       WORD_W-1:0] stage_data;
   logic                     stage_empty;
@@ -476,10 +478,27 @@ module sw_axi_src #(
   logic                     last_beat;
   logic [        BPW_W-1:0] beat_in_word;
 
-  assign drain_go = active && !drain_busy && bank_full[drain_bank] && !aborting && !abort;
-  assign drain_read = drain_busy && (words_read != bank_words[drain_bank]) &&
+  // The reader runs one frame ahead of the output, so the words of the next
+  // frame follow those of the current one through the stage without a gap.
+  logic                 read_busy;
+  logic [          1:0] read_done;
+  logic [          1:0] read_started;
+  logic                 read_last;
+  logic                 read_next;
+  logic                 pending_bank;
+  logic                 next_bank;
+  logic                 discard;
+  logic [FWORDS_W-1:0] words_left;
+  logic [FBEATS_W-1:0] beats_left;
+
+  assign read_started = read_done | ({1'b0, read_busy} << read_bank);
+  assign read_next = read_busy ? !read_bank : read_bank;
+  assign read_go = active && (!read_busy || read_last) && bank_full[read_next] &&
+      !read_done[read_next] && !aborting && !abort;
+  assign drain_read = read_busy && (words_left != '0) &&
       (STAGE_COUNT_W'(stage_count + STAGE_COUNT_W'(read_pending)) < STAGE_COUNT_W'(STAGE_DEPTH));
-  assign drain_addr = BANK_ADDR_W'(words_read);
+  assign read_last = drain_read && (words_left == FWORDS_W'(1));
+  assign drain_addr = words_read;
 
   sw_fifo #(
       .T    (logic [WORD_W-1:0]),
@@ -488,7 +507,7 @@ module sw_axi_src #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (read_pending),
-      .push_data(ram_rdata[drain_bank]),
+      .push_data(ram_rdata[pending_bank]),
       .full     (stage_full),
       .pop      (stage_pop),
       .pop_data (stage_data),
@@ -499,39 +518,78 @@ module sw_axi_src #(
   // The output register takes hold one cycle late, which the framer mux
   // tolerates because the stimulus FIFO absorbs beats in a capture window.
   assign emit = drain_busy && !hold && !stage_empty;
-  assign last_beat = emit && (beats_sent == bank_beats[drain_bank] - 1'b1);
-  assign stage_pop = emit && (last_beat || (beat_in_word == BPW_W'(BPW - 1)) || (BPW == 1));
+  assign last_beat = emit && (beats_left == FBEATS_W'(1));
   assign drain_end = last_beat;
+  assign next_bank = drain_busy ? !drain_bank : drain_bank;
+  assign drain_go = (!drain_busy || drain_end) && read_started[next_bank] && !aborting && !abort;
+
+  // Words read ahead for a frame that an abort drops
+  assign discard = aborting && !drain_busy && !stage_empty;
+  assign stage_pop = discard ||
+      (emit && (last_beat || (beat_in_word == BPW_W'(BPW - 1)) || (BPW == 1)));
+  assign drain_quiet = !drain_busy && !read_busy && !read_pending && stage_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_busy    <= 1'b0;
+      read_bank    <= 1'b0;
+      read_done    <= '0;
+      words_read   <= '0;
+      words_left   <= '0;
+      read_pending <= 1'b0;
+      pending_bank <= 1'b0;
+    end else if (start) begin
+      read_busy <= 1'b0;
+      read_bank <= 1'b0;
+      read_done <= '0;
+    end else begin
+      read_pending <= drain_read;
+      pending_bank <= read_bank;
+      read_done    <= read_done & ~bank_clear;
+      if (read_last) begin
+        read_busy            <= 1'b0;
+        read_bank            <= !read_bank;
+        read_done[read_bank] <= 1'b1;
+      end else if ((abort || aborting) && !(drain_busy && (drain_bank == read_bank))) begin
+        read_busy <= 1'b0;
+      end
+      if (drain_read) begin
+        words_read <= words_read + 1'b1;
+        words_left <= words_left - 1'b1;
+      end
+      if (read_go) begin
+        read_busy  <= 1'b1;
+        read_bank  <= read_next;
+        words_read <= '0;
+        words_left <= bank_words[read_next];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_busy   <= 1'b0;
       drain_bank   <= 1'b0;
-      words_read   <= '0;
-      beats_sent   <= '0;
-      read_pending <= 1'b0;
+      beats_left   <= '0;
       beat_in_word <= '0;
       frames_sent  <= '0;
     end else if (start) begin
       drain_bank  <= 1'b0;
       frames_sent <= '0;
     end else begin
-      read_pending <= drain_read;
-      if (drain_go) begin
-        drain_busy   <= 1'b1;
-        words_read   <= '0;
-        beats_sent   <= '0;
-        beat_in_word <= '0;
-      end
-      if (drain_read) words_read <= words_read + 1'b1;
       if (emit) begin
-        beats_sent   <= beats_sent + 1'b1;
+        beats_left   <= beats_left - 1'b1;
         beat_in_word <= stage_pop ? '0 : beat_in_word + 1'b1;
       end
       if (drain_end) begin
         drain_busy  <= 1'b0;
         drain_bank  <= !drain_bank;
         frames_sent <= frames_sent + 1'b1;
+      end
+      if (drain_go) begin
+        drain_busy   <= 1'b1;
+        beats_left   <= bank_beats[next_bank];
+        beat_in_word <= '0;
       end
     end
   end
@@ -581,7 +639,7 @@ module sw_axi_src #(
 `ifndef SYNTHESIS
   a_bank_port_shared :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(fill_write && drain_read && (fill_bank == drain_bank)));
+      !(fill_write && drain_read && (fill_bank == read_bank)));
   a_fill_bank_free :
   assert property (@(posedge clk) disable iff (!rst_n) fill_write |-> !bank_full[fill_bank]);
   a_drain_bank_full :

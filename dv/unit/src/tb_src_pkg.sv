@@ -921,6 +921,9 @@ package tb_src_pkg;
       end
       $display("SOURCE_FRAME_GAP: %0d to %0d idle cycles between frames, %0d in %0d gaps",
                gap_min, gap_max, gap_sum, frames.size() - 1);
+      // Below 32 bits memory outruns the output, so every next frame is
+      // checked before the current one ends and must follow it directly.
+      if (W < 32) check(gap_max == 0, $sformatf("frame gap: up to %0d idle cycles", gap_max));
     endtask
 
     task automatic run();

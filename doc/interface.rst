@@ -1387,9 +1387,19 @@ A frame is sent at one beat per cycle while ``hold`` is low, and its words
 are requested back to back, so a bank also fills at one word per cycle when
 memory answers without gaps. A frame is requested only once the frame before
 it has been checked, and the rest of a frame only once its header has been
-checked, because neither address is known earlier. In a long run the output
-therefore idles between frames for about twice the memory read latency, and
-for at least three cycles in every case.
+checked, because neither address is known earlier. A frame that has been
+checked before the last beat of the frame ahead of it follows that beat in the
+next cycle, with no idle cycle between them. Otherwise the output idles until
+the frame has been checked.
+
+In the small build a bank fills four times faster than it is sent, so frames
+follow each other without idle cycles. In the large build both rates are one
+word per cycle, so the output idles between frames for about the time to read
+and check a header and to make up any difference in length between a frame
+and the one ahead of it. The unit testbench measured 0 idle cycles between
+frames in the small build and 211 in 9 gaps (0 to 93) in the large build,
+with a memory latency of 2 cycles and frames of 40 to 80 packets (``make
+test``, ``src_small`` and ``src_large``, line SOURCE_FRAME_GAP).
 
 16.3 Checking and refetch
 -------------------------

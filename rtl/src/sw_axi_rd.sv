@@ -226,7 +226,7 @@ module sw_axi_rd #(
   assert property (@(posedge clk) disable iff (!rst_n)
       r_take |-> axi_rsp.rlast == (beat_index == head_len));
   a_segment_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) seg_start |-> idle);
+  assert property (@(posedge clk) disable iff (!rst_n) seg_start |-> !load && words_left == '0);
   a_outstanding_bound :
   assert property (@(posedge clk) disable iff (!rst_n) track_count <= $bits(
       track_count

@@ -48,7 +48,8 @@ for each build unless the table says otherwise.
      - ``sw_tap_cfg``, ``sw_tap_ctrl``, ``sw_tap_mailbox``, ``sw_tap_xfer``
    * - ``src``
      - ``tb_src``
-     - ``sw_axi_src``, ``sw_axi_rd``, ``sw_src_regs``
+     - ``sw_axi_src``, ``sw_axi_rd``, ``sw_src_regs``, and ``sw_framer``
+       behind the input select for the handover tests
    * - ``bira`` (large build only)
      - ``tb_bira``
      - ``sw_bira``, ``sw_bira_store``

@@ -662,6 +662,11 @@ module sw_axi_src #(
       beat_valid |-> fetch_state inside {FETCH_HEAD, FETCH_BODY});
   a_attempt_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) attempt_start |-> rd_idle);
+  a_read_bank_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_busy && !aborting |-> bank_full[read_bank]);
+  a_output_behind_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_busy |-> read_started[drain_bank]);
   a_sent_not_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> frames_sent <= frames_fetched);
 `endif

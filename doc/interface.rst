@@ -818,9 +818,10 @@ assertion through edge 2, and the first transfer that it accepts.
      - Low.
      - Not before an interrupt status bit is set after edge 3.
 
-An access in the first cycle after a reset ends is therefore accepted two
-cycles later than an access after a longer wait, and it is neither lost nor
-completed with an error.
+An APB4 transfer started in the first cycle after ``rst_n`` rises is
+therefore held for up to two more cycles and then completed normally, with
+neither loss nor PSLVERR. Packet bus beats presented in those two cycles are
+dropped, as in reset, so the tester must not start a frame before edge 3.
 
 12 Concurrent Access
 ====================

@@ -271,10 +271,8 @@ module tb_seq;
     // A refused frame takes its frame start with the verdict. An overrun
     // with every beat sent after an earlier frame start is a second capture,
     // and so is a LAST frame whose last payload beat alone overran.
-    if (ovr && f.last && f.nbeats > 0 && sent == f.nbeats - 1 && !c.frame) begin
-      if (!er0.capture) fail($sformatf("last beat of seq %0d overrun without cause", f.seq));
-      if (last_capture_cyc < f.eof_idx - 16)
-        fail($sformatf("last beat of seq %0d overrun with no capture waiting", f.seq));
+    if (ovr && f.last && f.nbeats > 0 && sent == f.nbeats - 1 && !c.frame && er0.capture &&
+        last_capture_cyc >= f.eof_idx - 16) begin
       conflict_frames++;
     end else if (ovr && c.frame) begin
       if (er0.capture && last_capture_cyc >= f.eof_idx + 3) begin

@@ -2,7 +2,9 @@
 // tb_bira.sv : BIRA unit testbench top
 // ============================================================================
 
-module tb_bira;
+module tb_bira #(
+    parameter bit LATE_ONLY = 1'b0
+);
 
   import tb_bira_pkg::*;
 
@@ -49,6 +51,7 @@ module tb_bira;
     vif.fail_col   = '0;
     vif.test_done  = 1'b0;
     env            = new(vif);
+    env.late_only  = LATE_ONLY;
     env.run();
     if (env.failed != 0) $fatal(1, "BIRA unit testbench failed");
     $finish;

@@ -27,6 +27,7 @@ package tb_bira_pkg;
   localparam longint unsigned CAMPAIGN_SEED = 64'd7919;
   localparam int RATE_TARGET = 99;
   localparam int REPORT_LIMIT = 10;
+  localparam int LATE_MAPS = 40;
 
   typedef enum int {
     MAP_CLEAN,
@@ -47,6 +48,11 @@ package tb_bira_pkg;
   } map_kind_e;
 
   localparam int MAP_KINDS = 15;
+
+  // Kinds with enough stored fails to keep the allocation busy
+  localparam map_kind_e LATE_KINDS[6] = '{
+      MAP_CLUSTER, MAP_EXACT, MAP_PLUS_ONE, MAP_STORE_FULL, MAP_DIAGONAL, MAP_DENSE
+  };
 
   // Draw weights, in the order of map_kind_e
   localparam int KIND_WEIGHT[MAP_KINDS] = '{3, 10, 8, 6, 5, 12, 12, 8, 8, 6, 5, 4, 5, 4, 4};
@@ -686,6 +692,9 @@ package tb_bira_pkg;
     int              passed;
     int              failed;
     int              reported;
+    bit              late_only;
+    bit              late_missed;
+    int              late_latency;
 
     // rate
     int              repairable;
@@ -784,8 +793,10 @@ package tb_bira_pkg;
     // One memory
     // ------------------------------------------------------------------------
 
+    // late_fail and late_end give the earliest cycle after the end of the
+    // test at which a fail or a second end is presented during allocation.
     task automatic run_map(fault_map map, string label, bit abort_after_end = 1'b0,
-                           bit stray = 1'b0);
+                           bit stray = 1'b0, int late_fail = 0, int late_end = 0);
       cell_t            cells         [$];
       cell_t            stream        [$];
       string            errors        [$];
@@ -797,6 +808,7 @@ package tb_bira_pkg;
       bit               end_with_last;
       int               latency;
       int               gap;
+      bit               late_sent;
 
       map.observe(map.applied, cells);
       verdict = search.decide(map, witness);
@@ -851,6 +863,7 @@ package tb_bira_pkg;
       // Allocation
       latency   = 1;
       done_seen = 1'b0;
+      late_sent = 1'b0;
       while (latency <= WATCHDOG) begin
         if (vif.done === 1'b1) begin
           done_seen = 1'b1;
@@ -858,9 +871,29 @@ package tb_bira_pkg;
         end
         if (vif.busy !== 1'b1)
           errors.push_back($sformatf("busy low %0d cycles after end", latency));
+
+        // Fail or end of test while busy
+        if (!late_sent && late_fail > 0 && latency >= late_fail && vif.busy === 1'b1) begin
+          cell_t late;
+          late = (cells.size() != 0) ? cells[draw.below(cells.size())] : '{row: 0, col: 0};
+          vif.fail_valid = 1'b1;
+          vif.fail_row   = ROW_W'(late.row);
+          vif.fail_col   = COL_W'(late.col);
+          late_sent      = 1'b1;
+          late_latency   = latency;
+        end
+        if (!late_sent && late_end > 0 && latency >= late_end && vif.busy === 1'b1) begin
+          vif.test_done = 1'b1;
+          late_sent     = 1'b1;
+          late_latency  = latency;
+        end
         cycle();
+        vif.fail_valid = 1'b0;
+        vif.test_done  = 1'b0;
         latency++;
       end
+      late_missed = (late_fail > 0 || late_end > 0) && !late_sent;
+      if (late_missed) return;
       if (!done_seen) begin
         errors.push_back($sformatf("watchdog: no done within %0d cycles", WATCHDOG));
         record(1'b0, label, errors, map);
@@ -882,9 +915,11 @@ package tb_bira_pkg;
         cycle();
       end
 
-      if (stray) begin
+      if (stray || late_fail > 0) begin
         if (result !== RESULT_UNREPAIRABLE || rec !== '0)
-          errors.push_back($sformatf("result %0d after a fail outside the geometry", result));
+          errors.push_back($sformatf("result %0d%s after a %s", result, repair_text(rec),
+                                     stray ? "fail outside the geometry" :
+                                     $sformatf("fail %0d cycles into allocation", late_latency)));
       end else begin
         judge(map, cells, verdict, result, rec, errors);
       end
@@ -1035,6 +1070,10 @@ package tb_bira_pkg;
         end
       end
 
+      // End of test while allocation runs is ignored
+      late_case("directed end_first_busy_cycle", MAP_EXACT, 0, 1);
+      late_case("directed end_mid_allocation", MAP_STORE_FULL, 0, 5);
+
       // Geometry corners
       map = maker.make(MAP_FULL_COL);
       map.rows = 1;
@@ -1044,6 +1083,37 @@ package tb_bira_pkg;
       map.add_main(0, 0);
       map.settle();
       run_map(map, "directed single_cell_memory");
+    endtask
+
+    // Fails while allocation runs, in its first cycle and later. They run
+    // in a bench of their own because the unit asserts against them.
+    task automatic late_fails();
+      reset();
+      late_case("late fail_first_busy_cycle", MAP_EXACT, 1, 0);
+      late_case("late fail_mid_allocation", MAP_STORE_FULL, 4, 0);
+      late_case("late fail_late_allocation", MAP_DENSE, 12, 0);
+      late_case("late fail_clean_memory", MAP_CLEAN, 1, 0);
+      late_case("late fail_spares_plus_one", MAP_PLUS_ONE, 2, 0);
+      for (int n = 0; n < LATE_MAPS; n++) begin
+        map_kind_e kind;
+        kind = LATE_KINDS[draw.below($size(LATE_KINDS))];
+        late_case($sformatf("late fail random %0d", n), kind, draw.range(1, 8), 0);
+      end
+    endtask
+
+    // Draws maps of one kind until allocation is still busy at the
+    // requested cycle, because a short allocation leaves no room for it.
+    task automatic late_case(string label, map_kind_e kind, int late_fail, int late_end);
+      fault_map map;
+      string    errors [$];
+      for (int attempt = 0; attempt < 50; attempt++) begin
+        map = maker.make(kind);
+        run_map(map, label, 1'b0, 1'b0, late_fail, late_end);
+        if (!late_missed) return;
+        repeat (2) cycle();
+      end
+      errors.push_back("no map kept the allocation busy long enough");
+      record(1'b0, label, errors, null);
     endtask
 
     // ------------------------------------------------------------------------
@@ -1067,7 +1137,12 @@ package tb_bira_pkg;
       maker  = new(draw);
       search = new();
 
-      directed();
+      if (late_only) begin
+        late_fails();
+        maps = 0;
+      end else begin
+        directed();
+      end
       for (int n = 0; n < maps; n++) begin
         map = maker.make(maker.pick_kind());
         run_map(map, $sformatf("map %0d %s", n, map.kind.name()));
@@ -1089,7 +1164,9 @@ package tb_bira_pkg;
                result_count[RESULT_UNREPAIRABLE], worst_latency);
       $display("reference search: %0d assignments checked", search.assignments);
 
-      if (repairable == 0) begin
+      if (late_only) begin
+        $display("late-fail cases: %0d passed, %0d failed", passed, failed);
+      end else if (repairable == 0) begin
         errors.push_back("no repairable map was drawn, the rate cannot be measured");
         record(1'b0, "repair rate", errors, null);
       end else begin

@@ -34,6 +34,9 @@ for each build unless the table says otherwise.
    * - ``seq``
      - ``tb_seq``
      - ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``
+   * - ``sched``
+     - ``tb_sched``
+     - ``sw_slot_sched``, with a model of the nodes' chain length check
    * - ``node``
      - ``tb_node``
      - ``sw_node``, ``sw_node_cmp``, ``sw_node_regs``, ``sw_node_resp``
@@ -52,6 +55,13 @@ for each build unless the table says otherwise.
    * - ``bira`` (large build only)
      - ``tb_bira``
      - ``sw_bira``, ``sw_bira_store``
+   * - ``bira_late`` (large build only)
+     - ``tb_bira_late``
+     - ``sw_bira``, ``sw_bira_store``, with fails presented during
+       allocation
+   * - ``chain``
+     - ``tb_chain``
+     - ``sw_repair_chain``
    * - ``bist``
      - ``tb_bist``
      - ``sw_bist_group``, ``sw_bist_seq``, ``sw_bist_regs``,
@@ -95,7 +105,7 @@ Interface Specification.
      - ``c_end_held_by_egress``, ``c_record_queue_full``
    * - Slot map banks, validation and banks in use (5)
      - ``join_leave``, ``bank_errors``
-     - ``regs``
+     - ``regs``, ``sched``
      - ``c_bank_write_in_use``, ``c_bank_write_at_accept``,
        ``c_commit_refused``, ``c_bank_err_plen``, ``c_bank_err_patlen``,
        ``c_node_err_count``, ``c_node_err_slot``, ``c_node_err_overlap``,
@@ -151,11 +161,11 @@ Interface Specification.
        ``c_src_resp_limit``, ``c_src_refused``, ``c_src_abort``
    * - Redundancy analysis (17)
      - ``mem_smoke``
-     - ``bira``, ``bist``
+     - ``bira``, ``bira_late``, ``bist``
      - ``c_bist_run_done``
    * - Memory test and repair (18)
      - ``mem_smoke``
-     - ``bist``, ``ram``
+     - ``bist``, ``chain``, ``ram``
      - ``c_bist_run_done``
    * - Fuse controller and power-up load (19)
      - ``mem_smoke`` and every test, as each reset release loads the image

@@ -1,0 +1,942 @@
+// ============================================================================
+// tb_sched.sv : slot scheduler unit testbench
+// ============================================================================
+
+module tb_sched;
+
+  import sw_pkg::*;
+
+  localparam sw_cfg_t CFG = sw_build_pkg::SW_CFG;
+  localparam int NODES = CFG.num_nodes;
+  localparam int C_MAX = CFG.max_chains;
+  localparam int W = CFG.bus_width;
+  localparam int P_MAX = CFG.packet_max;
+  localparam int LEN_WAIT = C_MAX + 4;
+  localparam int BUSY_LIMIT = 256;
+  localparam int BUS_WATCHDOG = 64;
+  localparam int BUSY_WATCHDOG = 4000;
+  localparam int RANDOM_BANKS = (NODES > 8) ? 120 : 300;
+
+  // Register map
+  localparam logic [19:0] BASE = 20'h0_1000;
+  localparam int BANK_STRIDE = 'h400;
+  localparam int REG_P = 'h000;
+  localparam int REG_L = 'h004;
+  localparam int REG_LIMIT = 'h008;
+  localparam int REG_MAP = 'h100;
+  localparam int REG_CTRL = 'h800;
+  localparam int REG_STATUS = 'h804;
+
+  localparam logic [31:0] MASK_P = 32'h0000_1FFF;
+  localparam logic [31:0] MASK_L = 32'h0000_FFFF;
+  localparam logic [31:0] MASK_LIMIT = 32'h0000_0FFF;
+  localparam logic [31:0] MASK_MAP = 32'hC07F_1FFF;
+
+  // Error codes
+  localparam int ERR_NONE = 0;
+  localparam int ERR_PLEN = 1;
+  localparam int ERR_PATLEN = 2;
+  localparam int ERR_COUNT = 3;
+  localparam int ERR_SLOT = 4;
+  localparam int ERR_OVERLAP = 5;
+  localparam int ERR_CHAIN = 6;
+
+  typedef sw_build_pkg::bank_t bank_t;
+  typedef sw_build_pkg::nmap_t nmap_t;
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+
+  logic                             clk;
+  logic                             rst_n;
+  sw_cfg_req_t                      cfg_req;
+  sw_cfg_rsp_t                      cfg_rsp;
+  bank_t       [1:0]                bank;
+  nmap_t       [1:0][NODES-1:0]     nmap;
+  logic        [1:0]                in_use;
+  logic                             accept_valid;
+  logic                             accept_bank;
+  logic                             len_written;
+  logic                             lencheck_start;
+  logic                             lencheck_bank;
+  logic        [NODES-1:0]          lencheck_ok;
+  sw_events_t                       events;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  sw_slot_sched #(
+      .CFG      (CFG),
+      .bank_t   (bank_t),
+      .nmap_t   (nmap_t),
+      .cfg_req_t(sw_cfg_req_t),
+      .cfg_rsp_t(sw_cfg_rsp_t)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_req       (cfg_req),
+      .cfg_rsp       (cfg_rsp),
+      .bank          (bank),
+      .nmap          (nmap),
+      .in_use        (in_use),
+      .accept_valid  (accept_valid),
+      .accept_bank   (accept_bank),
+      .len_written   (len_written),
+      .lencheck_start(lencheck_start),
+      .lencheck_bank (lencheck_bank),
+      .lencheck_ok   (lencheck_ok),
+      .events        (events)
+  );
+
+  // ==========================================================================
+  // Register model
+  // ==========================================================================
+
+  logic [31:0] reg_p     [2];
+  logic [31:0] reg_l     [2];
+  logic [31:0] reg_limit [2];
+  logic [31:0] reg_map   [2][NODES];
+  bit          model_valid[2];
+  bit          result_known[2];
+  int          model_err [2];
+  int          model_node[2];
+
+  int          chain_len [NODES][C_MAX];
+
+  int          cycle_count;
+  int          errors;
+  string       first_error;
+  int          passed;
+  int          failed;
+  int          worst_busy;
+  int          code_count[7];
+
+  function automatic void error(string text);
+    if (errors < 10) $display("ERROR at cycle %0d: %s", cycle_count, text);
+    if (errors == 0) first_error = text;
+    errors++;
+  endfunction
+
+  always @(posedge clk) cycle_count <= cycle_count + 1;
+
+  function automatic int field(logic [31:0] word, int low, int width);
+    return int'((word >> low) & ((32'd1 << width) - 1));
+  endfunction
+
+  function automatic int slot_width(logic [31:0] map);
+    int count;
+    count = field(map, 16, 7);
+    return map[30] ? 3 * count : count;
+  endfunction
+
+  // Longest chain of a node among its first count chains
+  function automatic int longest(int node, int count);
+    int result;
+    result = 0;
+    for (int c = 0; c < count && c < C_MAX; c++)
+      if (chain_len[node][c] > result) result = chain_len[node][c];
+    return result;
+  endfunction
+
+  // Validation as the interface specification gives it: bank rules, then
+  // every rule of one enabled node before the next node.
+  function automatic void validate(int b, output int code, output int node);
+    int p;
+    int l;
+    p    = field(reg_p[b], 0, 13);
+    l    = field(reg_l[b], 0, 16);
+    code = ERR_NONE;
+    node = 0;
+    if (p < W || p > P_MAX) begin
+      code = ERR_PLEN;
+      return;
+    end
+    if (l == 0) begin
+      code = ERR_PATLEN;
+      return;
+    end
+    for (int n = 0; n < NODES; n++) begin
+      int count;
+      int offset;
+      int width;
+      if (!reg_map[b][n][31]) continue;
+      count  = field(reg_map[b][n], 16, 7);
+      offset = field(reg_map[b][n], 0, 13);
+      width  = slot_width(reg_map[b][n]);
+      node   = n;
+      if (count < 1 || count > C_MAX) begin
+        code = ERR_COUNT;
+        return;
+      end
+      if (offset + width > p) begin
+        code = ERR_SLOT;
+        return;
+      end
+      for (int other = 0; other < NODES; other++) begin
+        int other_offset;
+        int other_width;
+        if (other == n || !reg_map[b][other][31]) continue;
+        other_offset = field(reg_map[b][other], 0, 13);
+        other_width  = slot_width(reg_map[b][other]);
+        if (other_width > 0 && offset < other_offset + other_width &&
+            other_offset < offset + width) begin
+          code = ERR_OVERLAP;
+          return;
+        end
+      end
+      if (longest(n, count) > l) begin
+        code = ERR_CHAIN;
+        return;
+      end
+    end
+    node = 0;
+  endfunction
+
+  // ==========================================================================
+  // Node side of the chain length check
+  // ==========================================================================
+
+  // Each node compares its own chains with the bank's L and chain count
+  // and shows the answer within C_MAX + 4 cycles of lencheck_start. Until
+  // then its output is noise.
+  int check_age;
+  bit check_running;
+  int check_delay[NODES];
+  bit check_truth[NODES];
+  bit slow_nodes;
+  int starts_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_running = 1'b0;
+    end else if (lencheck_start === 1'b1) begin
+      int b;
+      b = lencheck_bank;
+      starts_seen++;
+      check_running = 1'b1;
+      check_age     = 0;
+      for (int n = 0; n < NODES; n++) begin
+        int count;
+        int l;
+        count          = field(reg_map[b][n], 16, 7);
+        l              = field(reg_l[b], 0, 16);
+        check_truth[n] = longest(n, count) <= l;
+        check_delay[n] = slow_nodes ? LEN_WAIT : 1 + ($urandom() % LEN_WAIT);
+      end
+    end
+    if (check_running) check_age++;
+    for (int n = 0; n < NODES; n++) begin
+      lencheck_ok[n] <= (check_running && check_age >= check_delay[n]) ? check_truth[n] :
+          1'($urandom());
+    end
+  end
+
+  // ==========================================================================
+  // Header acceptance
+  // ==========================================================================
+
+  // Acceptance pulses and the in-use flag that follows them
+  int accept_cycle[2];
+  bit valid_at_accept[2];
+
+  always @(posedge clk) begin
+    if (accept_valid === 1'b1) begin
+      accept_cycle[accept_bank]    <= cycle_count;
+      valid_at_accept[accept_bank] <= bank[accept_bank].valid;
+    end
+  end
+
+  // ==========================================================================
+  // Configuration bus
+  // ==========================================================================
+
+  int last_ready_cycle;
+  int last_request_cycle;
+  logic [1:0] in_use_at_ready;
+
+  task automatic cycle();
+    @(negedge clk);
+  endtask
+
+  task automatic bus(bit write, int offset, logic [31:0] wdata, logic [3:0] strb,
+                     output logic [31:0] rdata, output bit err);
+    int waited;
+    cfg_req.valid      = 1'b1;
+    cfg_req.write      = write;
+    cfg_req.addr       = BASE + 20'(offset);
+    cfg_req.wdata      = wdata;
+    cfg_req.strb       = strb;
+    last_request_cycle = cycle_count;
+    waited             = 0;
+    forever begin
+      #1;
+      if (cfg_rsp.ready === 1'b1) break;
+      if (cfg_rsp.ready !== 1'b0) error("ready unknown");
+      if (waited > BUS_WATCHDOG) begin
+        error($sformatf("watchdog: no ready for %h in %0d cycles", cfg_req.addr, BUS_WATCHDOG));
+        break;
+      end
+      cycle();
+      waited++;
+    end
+    rdata            = cfg_rsp.rdata;
+    err              = cfg_rsp.err;
+    last_ready_cycle = cycle_count;
+    in_use_at_ready  = in_use;
+    cycle();
+    cfg_req = '0;
+    if (cfg_rsp.ready === 1'b1) error("ready longer than one cycle");
+    cycle();
+  endtask
+
+  function automatic bit accept_seen_at_ready(int b);
+    return accept_cycle[b] == last_ready_cycle;
+  endfunction
+
+  function automatic int bank_reg(int b, int offset);
+    return b * BANK_STRIDE + offset;
+  endfunction
+
+  function automatic logic [31:0] strobe(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] result;
+    for (int i = 0; i < 4; i++) result[8*i+:8] = strb[i] ? data[8*i+:8] : old[8*i+:8];
+    return result;
+  endfunction
+
+  // A write to a bank register, refused while the bank is in use
+  task automatic write_bank(int b, int offset, logic [31:0] data, logic [3:0] strb = 4'hF,
+                            bit race = 1'b0);
+    logic [31:0] rdata;
+    bit          err;
+    bit          refuse;
+    bus(1'b1, bank_reg(b, offset), data, strb, rdata, err);
+    refuse = in_use_at_ready[b] === 1'b1 || accept_seen_at_ready(b);
+
+    // Against a header acceptance the answer may go either way, but a
+    // taken write must already have cleared VALID where the header saw it.
+    if (race && err === 1'b0 && accept_cycle[b] >= last_request_cycle && valid_at_accept[b])
+      error($sformatf("write of bank %0d taken, but a header accepted in cycle %0d saw the bank valid",
+                      b, accept_cycle[b]));
+    if (race && err === 1'b1 && (accept_cycle[b] < last_request_cycle ||
+                                 accept_cycle[b] > last_ready_cycle) && !in_use_at_ready[b])
+      error($sformatf("write of bank %0d refused with no acceptance during it", b));
+    if (race) refuse = err === 1'b1;
+    if (err !== refuse)
+      error($sformatf("write of bank %0d offset %h: err %b, expected %b", b, offset, err, refuse));
+    if (refuse) return;
+    case (offset)
+      REG_P:     reg_p[b] = strobe(reg_p[b], data, strb) & MASK_P;
+      REG_L:     reg_l[b] = strobe(reg_l[b], data, strb) & MASK_L;
+      REG_LIMIT: reg_limit[b] = strobe(reg_limit[b], data, strb) & MASK_LIMIT;
+      default:   reg_map[b][(offset-REG_MAP)/4] = strobe(reg_map[b][(offset-REG_MAP)/4], data, strb) & MASK_MAP;
+    endcase
+    model_valid[b]  = 1'b0;
+    result_known[b] = 1'b0;
+  endtask
+
+  function automatic logic [31:0] expected_word(int b, int offset);
+    case (offset)
+      REG_P:     return reg_p[b];
+      REG_L:     return reg_l[b];
+      REG_LIMIT: return reg_limit[b];
+      default:   return reg_map[b][(offset-REG_MAP)/4];
+    endcase
+  endfunction
+
+  task automatic read_check(int b, int offset);
+    logic [31:0] rdata;
+    bit          err;
+    bus(1'b0, bank_reg(b, offset), '0, 4'h0, rdata, err);
+    if (err !== 1'b0 || rdata !== expected_word(b, offset))
+      error($sformatf("read of bank %0d offset %h: %h err %b, expected %h", b, offset, rdata, err,
+                      expected_word(b, offset)));
+  endtask
+
+  task automatic read_status(output logic [31:0] status);
+    bit err;
+    bus(1'b0, REG_STATUS, '0, 4'h0, status, err);
+    if (err !== 1'b0) error("BANK_STATUS read with an error");
+  endtask
+
+  // Status fields the model knows
+  task automatic check_status(string label);
+    logic [31:0] status;
+    read_status(status);
+    for (int b = 0; b < 2; b++) begin
+      if (status[2+b] !== 1'b0) error($sformatf("%s: BUSY%0d set", label, b));
+      if (status[b] !== model_valid[b])
+        error($sformatf("%s: VALID%0d %b, expected %b", label, b, status[b], model_valid[b]));
+      if (status[4+b] !== in_use[b]) error($sformatf("%s: IN_USE%0d %b", label, b, status[4+b]));
+      if (result_known[b]) begin
+        int code;
+        code = field(status, 8 + 4 * b, 3);
+        if (code != model_err[b])
+          error($sformatf("%s: ERR%0d %0d, expected %0d", label, b, code, model_err[b]));
+        if (model_err[b] >= ERR_COUNT && field(status, 16 + 8 * b, 6) != model_node[b])
+          error($sformatf("%s: ERR_NODE%0d %0d, expected %0d", label, b, field(status, 16 + 8 * b,
+                                                                               6), model_node[b]));
+      end
+    end
+  endtask
+
+  // Bank outputs of a valid bank carry its registers
+  task automatic check_outputs(int b);
+    if (bank[b].valid !== model_valid[b])
+      error($sformatf("bank[%0d].valid %b, expected %b", b, bank[b].valid, model_valid[b]));
+    if (!model_valid[b]) return;
+    if (bank[b].plen != field(reg_p[b], 0, 13) || bank[b].patlen != field(reg_l[b], 0, 16) ||
+        bank[b].limit != field(reg_limit[b], 0, 12))
+      error($sformatf("bank[%0d] outputs differ from its registers", b));
+    for (int n = 0; n < NODES; n++) begin
+      if (nmap[b][n].enable !== reg_map[b][n][31] ||
+          (reg_map[b][n][31] && (nmap[b][n].compare !== reg_map[b][n][30] ||
+                                 nmap[b][n].count != field(reg_map[b][n], 16, 7) ||
+                                 nmap[b][n].offset != field(reg_map[b][n], 0, 13))))
+        error($sformatf("nmap[%0d][%0d] differs from NODE_MAP %h", b, n, reg_map[b][n]));
+    end
+  endtask
+
+  // ==========================================================================
+  // Commit and validation
+  // ==========================================================================
+
+  // Writes BANK_CTRL and waits for every committed bank to finish
+  task automatic commit(logic [1:0] banks, string label, bit expect_refused = 1'b0,
+                        logic [1:0] also = 2'b00);
+    logic [31:0] rdata;
+    logic [31:0] status;
+    bit          err;
+    int          start;
+    int          last_busy [2];
+    bit          pending   [2];
+    int          code;
+    int          node;
+
+    bus(1'b1, REG_CTRL, {30'd0, banks}, 4'hF, rdata, err);
+    if (err !== expect_refused)
+      error($sformatf("%s: commit err %b, expected %b", label, err, expect_refused));
+    if (expect_refused) return;
+    start = last_ready_cycle;
+    for (int b = 0; b < 2; b++) begin
+      pending[b]   = banks[b] || also[b];
+      last_busy[b] = start;
+      if (banks[b]) begin
+        validate(b, code, node);
+        model_err[b]    = code;
+        model_node[b]   = node;
+        model_valid[b]  = code == ERR_NONE;
+        result_known[b] = 1'b1;
+        code_count[code]++;
+      end
+    end
+
+    while (pending[0] || pending[1]) begin
+      int polled;
+      polled = last_request_cycle;
+      read_status(status);
+      for (int b = 0; b < 2; b++) begin
+        if (!pending[b]) continue;
+        if (status[2+b] === 1'b1) begin
+          last_busy[b] = polled;
+          if (status[b] !== 1'b0) error($sformatf("%s: VALID%0d with BUSY%0d", label, b, b));
+        end else begin
+          pending[b] = 1'b0;
+          if (last_busy[b] - start > worst_busy) worst_busy = last_busy[b] - start;
+          if (last_busy[b] - start > BUSY_LIMIT)
+            error($sformatf("%s: BUSY%0d held for over %0d cycles", label, b,
+                            last_busy[b] - start));
+        end
+      end
+      if (cycle_count - start > BUSY_WATCHDOG) begin
+        error($sformatf("%s: watchdog, validation never ended", label));
+        break;
+      end
+    end
+    check_status(label);
+    for (int b = 0; b < 2; b++) check_outputs(b);
+  endtask
+
+  // ==========================================================================
+  // Bank contents
+  // ==========================================================================
+
+  task automatic load_bank(int b, int p, int l, int limit, logic [31:0] maps[NODES]);
+    write_bank(b, REG_P, p);
+    write_bank(b, REG_L, l);
+    write_bank(b, REG_LIMIT, limit);
+    for (int n = 0; n < NODES; n++) begin
+      if (maps[n] !== reg_map[b][n] || ($urandom() % 8) == 0)
+        write_bank(b, REG_MAP + 4 * n, maps[n]);
+    end
+  endtask
+
+  function automatic logic [31:0] map_word(bit enable, bit compare, int count, int offset);
+    return {enable, compare, 7'd0, 7'(count), 3'd0, 13'(offset)};
+  endfunction
+
+  function automatic int draw(int low, int high);
+    return low + int'($urandom() % (high - low + 1));
+  endfunction
+
+  // Constrained-random bank: slots packed in a random node order with random
+  // gaps, then at most one fault planted.
+  int last_longest;
+
+  function automatic void random_bank(output int p, output int l, output int limit,
+                                      output logic [31:0] maps[NODES]);
+    int order  [NODES];
+    int offset;
+    int active;
+    int fault;
+    int worst;
+
+    p      = draw(W, P_MAX);
+    limit  = draw(0, 4095);
+    active = draw(0, NODES);
+    foreach (order[n]) order[n] = n;
+    for (int n = NODES - 1; n > 0; n--) begin
+      int other;
+      int swap;
+      other        = draw(0, n);
+      swap         = order[n];
+      order[n]     = order[other];
+      order[other] = swap;
+    end
+    foreach (maps[n]) maps[n] = map_word(1'b0, $urandom() % 2, draw(0, 127), draw(0, 8191));
+
+    offset = draw(0, 3);
+    worst  = 0;
+    for (int k = 0; k < active; k++) begin
+      int n;
+      int count;
+      bit compare;
+      int width;
+      n       = order[k];
+      compare = ($urandom() % 3) == 0;
+      count   = draw(1, (p > 8 * NODES) ? C_MAX : 4);
+      width   = compare ? 3 * count : count;
+      if (offset + width > p) break;
+      maps[n] = map_word(1'b1, compare, count, offset);
+      if (longest(n, count) > worst) worst = longest(n, count);
+      offset += width + ((($urandom() % 3) == 0) ? draw(1, 5) : 0);
+    end
+    l = ($urandom() % 4 == 0) ? worst : draw(worst, 65535);
+    if (l == 0) l = 1;
+
+    // One planted fault in most banks
+    fault = draw(0, 9);
+    case (fault)
+      1: p = ($urandom() % 2) ? W - 1 : draw(P_MAX + 1, 8191);
+      2: l = 0;
+      3: begin
+        int n;
+        n       = draw(0, NODES - 1);
+        maps[n] = map_word(1'b1, maps[n][30], ($urandom() % 2) ? 0 : draw(C_MAX + 1, 127),
+                           field(maps[n], 0, 13));
+      end
+      4: begin
+        int n;
+        n       = draw(0, NODES - 1);
+        maps[n][31] = 1'b1;
+        maps[n][22:16] = 7'(draw(1, C_MAX));
+        maps[n][12:0] = 13'(p - slot_width(maps[n]) + draw(0, 2));
+      end
+      5: begin
+        int n;
+        int other;
+        n     = draw(0, NODES - 1);
+        other = draw(0, NODES - 1);
+        if (maps[other][31] && other != n) begin
+          maps[n][31]    = 1'b1;
+          maps[n][30]    = 1'b0;
+          maps[n][22:16] = 7'(draw(1, 4));
+          maps[n][12:0]  = 13'(field(maps[other], 0, 13) + draw(0, slot_width(maps[other]) - 1));
+        end
+      end
+      6: if (worst > 1) l = worst - draw(1, 3);
+      default: ;
+    endcase
+    if (l < 0) l = 0;
+    last_longest = worst;
+  endfunction
+
+  // Chain lengths of every node, mostly short with a few long ones
+  task automatic draw_chain_lengths();
+    for (int n = 0; n < NODES; n++)
+      for (int c = 0; c < C_MAX; c++)
+        chain_len[n][c] = ($urandom() % 16 == 0) ? draw(0, 65535) : draw(0, 400);
+  endtask
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  task automatic verdict(string label);
+    if (errors == 0) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s: %0d errors, first: %s", label, errors, first_error);
+    end
+    errors = 0;
+  endtask
+
+  task automatic reset();
+    rst_n = 1'b0;
+    repeat (3) cycle();
+    rst_n = 1'b1;
+    for (int b = 0; b < 2; b++) begin
+      reg_p[b]        = '0;
+      reg_l[b]        = '0;
+      reg_limit[b]    = '0;
+      model_valid[b]  = 1'b0;
+      result_known[b] = 1'b0;
+      for (int n = 0; n < NODES; n++) reg_map[b][n] = '0;
+    end
+    cycle();
+  endtask
+
+  // One bank from a directed description, committed and checked
+  task automatic directed_bank(string label, int b, int p, int l, logic [31:0] maps[NODES],
+                               int expect_code, int expect_node = 0);
+    load_bank(b, p, l, draw(0, 4095), maps);
+    commit(2'b01 << b, label);
+    if (model_err[b] != expect_code || (expect_code >= ERR_COUNT && model_node[b] != expect_node))
+      error($sformatf("%s: bench model gives code %0d node %0d, case expects %0d node %0d", label,
+                      model_err[b], model_node[b], expect_code, expect_node));
+    verdict(label);
+  endtask
+
+  task automatic clear_maps(ref logic [31:0] maps[NODES]);
+    foreach (maps[n]) maps[n] = map_word(1'b0, 1'b0, 0, 0);
+  endtask
+
+  task automatic directed();
+    logic [31:0] maps    [NODES];
+    logic [31:0] rdata;
+    bit          err;
+    int          last    ;
+    int          longest_node;
+
+    // Reset values
+    reset();
+    for (int b = 0; b < 2; b++) begin
+      read_check(b, REG_P);
+      read_check(b, REG_L);
+      read_check(b, REG_LIMIT);
+      for (int n = 0; n < NODES; n++) read_check(b, REG_MAP + 4 * n);
+    end
+    check_status("reset");
+    bus(1'b0, REG_CTRL, '0, 4'h0, rdata, err);
+    if (rdata !== '0 || err !== 1'b0) error("BANK_CTRL reads other than zero");
+    verdict("reset values");
+
+    // Field masks and byte strobes
+    for (int b = 0; b < 2; b++) begin
+      write_bank(b, REG_P, '1);
+      write_bank(b, REG_L, '1);
+      write_bank(b, REG_LIMIT, '1);
+      write_bank(b, REG_MAP + 4 * (NODES - 1), '1);
+      write_bank(b, REG_L, 32'h1234_5678, 4'b0001);
+      write_bank(b, REG_P, 32'h0000_0A00, 4'b0010);
+      read_check(b, REG_P);
+      read_check(b, REG_L);
+      read_check(b, REG_LIMIT);
+      read_check(b, REG_MAP + 4 * (NODES - 1));
+    end
+    bus(1'b1, REG_STATUS, '1, 4'hF, rdata, err);
+    if (err !== 1'b1) error("write of BANK_STATUS accepted");
+    check_status("after a BANK_STATUS write");
+    verdict("field masks and byte strobes");
+
+    // Empty bank and P range
+    clear_maps(maps);
+    directed_bank("empty bank, P = W", 0, W, 1, maps, ERR_NONE);
+    directed_bank("empty bank, P = P_MAX", 1, P_MAX, 65535, maps, ERR_NONE);
+    directed_bank("P = W - 1", 0, W - 1, 1, maps, ERR_PLEN);
+    directed_bank("P = P_MAX + 1", 1, P_MAX + 1, 1, maps, ERR_PLEN);
+    directed_bank("P = 0 and L = 0", 0, 0, 0, maps, ERR_PLEN);
+    directed_bank("L = 0", 1, W, 0, maps, ERR_PATLEN);
+
+    // Chain count limits
+    for (int n = 0; n < NODES; n++) for (int c = 0; c < C_MAX; c++) chain_len[n][c] = 10;
+    clear_maps(maps);
+    maps[NODES-1] = map_word(1'b1, 1'b0, C_MAX, 0);
+    directed_bank("chain count C_MAX", 0, P_MAX, 10, maps, ERR_NONE);
+    maps[0] = map_word(1'b1, 1'b0, 0, P_MAX - 1);
+    directed_bank("chain count zero", 0, P_MAX, 10, maps, ERR_COUNT, 0);
+    maps[0] = map_word(1'b1, 1'b0, C_MAX + 1, C_MAX);
+    directed_bank("chain count C_MAX + 1", 0, P_MAX, 10, maps, ERR_COUNT, 0);
+
+    // Slot at the end of the packet
+    clear_maps(maps);
+    maps[0] = map_word(1'b1, 1'b0, 5, W - 5);
+    directed_bank("slot ending exactly at P = W", 1, W, 10, maps, ERR_NONE);
+    maps[0] = map_word(1'b1, 1'b0, 5, W - 4);
+    directed_bank("slot one bit beyond P", 1, W, 10, maps, ERR_SLOT, 0);
+    clear_maps(maps);
+    maps[NODES/2] = map_word(1'b1, 1'b1, C_MAX, P_MAX - 3 * C_MAX);
+    directed_bank("compare slot ending exactly at P_MAX", 0, P_MAX, 10, maps, ERR_NONE);
+    maps[NODES/2] = map_word(1'b1, 1'b1, C_MAX, P_MAX - 3 * C_MAX + 1);
+    directed_bank("compare slot one bit beyond P_MAX", 0, P_MAX, 10, maps, ERR_SLOT, NODES / 2);
+
+    // Touching and overlapping slots
+    clear_maps(maps);
+    maps[1] = map_word(1'b1, 1'b1, 3, 0);
+    maps[0] = map_word(1'b1, 1'b0, 4, 9);
+    maps[NODES-1] = map_word(1'b1, 1'b0, 2, 13);
+    directed_bank("touching slots", 1, W + 8, 10, maps, ERR_NONE);
+    maps[NODES-1] = map_word(1'b1, 1'b0, 2, 12);
+    directed_bank("overlap by one bit with a higher node", 1, W + 8, 10, maps, ERR_OVERLAP, 0);
+    maps[NODES-1] = map_word(1'b1, 1'b0, 2, 13);
+    maps[0]       = map_word(1'b1, 1'b0, 4, 8);
+    directed_bank("overlap by one bit at the start of a slot", 1, W + 8, 10, maps, ERR_OVERLAP, 0);
+    maps[0] = map_word(1'b0, 1'b0, 4, 8);
+    maps[2] = map_word(1'b1, 1'b0, 0, 0);
+    directed_bank("count zero inside another slot", 1, W + 8, 10, maps, ERR_COUNT, 2);
+
+    // Pattern length against the longest chain
+    draw_chain_lengths();
+    clear_maps(maps);
+    longest_node = NODES - 1;
+    for (int c = 0; c < C_MAX; c++) chain_len[longest_node][c] = 100 + c;
+    chain_len[longest_node][C_MAX-1] = 60000;
+    maps[longest_node] = map_word(1'b1, 1'b0, C_MAX - 1, 0);
+    last = 100 + C_MAX - 2;
+    slow_nodes = 1'b1;
+    directed_bank("L equal to the longest chain", 0, P_MAX, last, maps, ERR_NONE);
+    directed_bank("L one below the longest chain", 0, P_MAX, last - 1, maps, ERR_CHAIN,
+                  longest_node);
+    slow_nodes = 1'b0;
+    directed_bank("L one below the longest chain, fast nodes", 0, P_MAX, last - 1, maps,
+                  ERR_CHAIN, longest_node);
+    maps[0] = map_word(1'b1, 1'b0, 1, C_MAX);
+    chain_len[0][0] = last;
+    directed_bank("L below a chain of a lower node", 0, P_MAX, last - 1, maps, ERR_CHAIN, 0);
+    maps[longest_node] = map_word(1'b1, 1'b0, 2, 0);
+    maps[0]            = map_word(1'b1, 1'b0, 0, 0);
+    directed_bank("count error ahead of a length error", 0, P_MAX, 50, maps, ERR_COUNT, 0);
+
+    // A write clears VALID, a refused one does not
+    clear_maps(maps);
+    maps[0] = map_word(1'b1, 1'b0, 1, 0);
+    chain_len[0][0] = 1;
+    directed_bank("valid bank for the write tests", 1, W, 1, maps, ERR_NONE);
+    in_use[1] = 1'b1;
+    write_bank(1, REG_L, 5);
+    write_bank(1, REG_MAP, map_word(1'b1, 1'b0, 2, 0));
+    commit(2'b10, "commit of a bank in use", 1'b1);
+    check_status("bank in use");
+    read_check(1, REG_L);
+    read_check(1, REG_MAP);
+    if (model_valid[1] !== 1'b1) error("bench lost VALID1");
+    in_use[1] = 1'b0;
+    verdict("write and commit of a bank in use");
+    write_bank(1, REG_L, 1);
+    check_status("after a write");
+    commit(2'b10, "recommit");
+    verdict("a write clears VALID");
+
+    // Chain length write
+    directed_bank("valid bank 0 for a length write", 0, W, 1, maps, ERR_NONE);
+    commit(2'b10, "valid bank 1 for a length write");
+    len_written = 1'b1;
+    cycle();
+    len_written = 1'b0;
+    model_valid[0] = 1'b0;
+    model_valid[1] = 1'b0;
+    repeat (2) cycle();
+    check_status("after a chain length write");
+    verdict("a chain length write clears both VALID bits");
+
+    // Chain length written during validation
+    slow_nodes = 1'b1;
+    begin
+      logic [31:0] status;
+      int          waited;
+      bus(1'b1, REG_CTRL, 32'd1, 4'hF, rdata, err);
+      repeat (4) cycle();
+      len_written = 1'b1;
+      cycle();
+      len_written     = 1'b0;
+      model_valid[0]  = 1'b0;
+      model_valid[1]  = 1'b0;
+      result_known[0] = 1'b0;
+      waited          = 0;
+      do begin
+        read_status(status);
+        waited++;
+      end while (status[2] === 1'b1 && waited < BUSY_WATCHDOG);
+      check_status("validation with a chain length write inside it");
+    end
+    slow_nodes = 1'b0;
+    verdict("a chain length write during validation leaves the bank invalid");
+
+    // Write in the cycle of a header acceptance
+    clear_maps(maps);
+    maps[0] = map_word(1'b1, 1'b0, 1, 0);
+    chain_len[0][0] = 1;
+    load_bank(0, W, 1, 0, maps);
+    for (int offset = 0; offset <= 8; offset++) begin
+      for (int named = 0; named < 2; named++) accept_race(offset, named);
+    end
+    verdict("bank write against header acceptance");
+
+    // Commit while the other bank validates
+    draw_chain_lengths();
+    for (int round = 0; round < 4; round++) begin
+      int          p;
+      int          l;
+      int          limit;
+      for (int n = 0; n < NODES; n++) maps[n] = map_word(1'b1, 1'b0, 1, n);
+      load_bank(0, P_MAX, 65535, 0, maps);
+      if (round == 0) begin
+        for (int n = 0; n < NODES; n++) chain_len[n][0] = n;
+      end else begin
+        random_bank(p, l, limit, maps);
+      end
+      if (round == 0) load_bank(1, P_MAX, 65535, 0, maps);
+      else load_bank(1, p, l, limit, maps);
+      slow_nodes = round < 2;
+      commit_overlapped();
+    end
+    commit(2'b11, "commit of both banks in one write");
+    verdict("commit while the other bank validates");
+  endtask
+
+  // Commit bank 0, then bank 1 while bank 0 is still busy
+  task automatic commit_overlapped();
+    logic [31:0] rdata;
+    logic [31:0] status;
+    bit          err;
+    int          code;
+    int          node;
+    bus(1'b1, REG_CTRL, 32'd1, 4'hF, rdata, err);
+    if (err !== 1'b0) error("commit of bank 0 refused");
+    validate(0, code, node);
+    model_err[0]    = code;
+    model_node[0]   = node;
+    model_valid[0]  = code == ERR_NONE;
+    result_known[0] = 1'b1;
+    read_status(status);
+    if (status[2] !== 1'b1) error("bank 0 no longer busy when bank 1 is committed");
+    commit(2'b10, "commit while the other bank validates", 1'b0, 2'b01);
+  endtask
+
+  // A bank write whose answer meets a header acceptance, with the bank in
+  // use from the cycle after the acceptance
+  bit race_reported;
+
+  task automatic accept_race(int offset, int named);
+    logic [31:0] value;
+    int          b;
+    b     = 0;
+    value = 32'(draw(1, 65535));
+    write_bank(b, REG_L, 32'(draw(1, 65535)));
+    commit(2'b01, "valid bank before a header acceptance");
+    if (model_valid[b] !== 1'b1) error("bank for the acceptance race is not valid");
+    fork
+      write_bank(b, REG_L, value, 4'hF, 1'b1);
+      begin
+        repeat (offset) cycle();
+        accept_valid = 1'b1;
+        accept_bank  = (named == 1) ? 1'(b) : 1'(1 - b);
+        cycle();
+        accept_valid     = 1'b0;
+        in_use[accept_bank] = 1'b1;
+      end
+    join
+    if (errors != 0 && !race_reported) begin
+      race_reported = 1'b1;
+      $display("  race: acceptance %0d cycles after the request, bank %0d named, request cycle %0d, ready cycle %0d, acceptance cycle %0d",
+               offset, accept_bank, last_request_cycle, last_ready_cycle, accept_cycle[accept_bank]);
+    end
+    repeat (3) cycle();
+    read_check(b, REG_L);
+    check_status("after the acceptance race");
+    in_use = '0;
+    repeat (2) cycle();
+  endtask
+
+  // Random banks on both sides, with refusals and length writes between
+  task automatic random_banks();
+    logic [31:0] maps[NODES];
+    int          p;
+    int          l;
+    int          limit;
+    for (int k = 0; k < RANDOM_BANKS; k++) begin
+      int b;
+      b = k % 2;
+      if (k % 10 == 0) begin
+        draw_chain_lengths();
+        len_written = 1'b1;
+        cycle();
+        len_written    = 1'b0;
+        model_valid[0] = 1'b0;
+        model_valid[1] = 1'b0;
+        cycle();
+      end
+      random_bank(p, l, limit, maps);
+      load_bank(b, p, l, limit, maps);
+      slow_nodes = ($urandom() % 4) == 0;
+      if (($urandom() % 5) == 0) begin
+        in_use[b] = 1'b1;
+        write_bank(b, REG_P, draw(0, 8191));
+        commit(2'b01 << b, "refused random commit", 1'b1);
+        in_use[b] = 1'b0;
+      end
+      commit(2'b01 << b, $sformatf("random bank %0d", k));
+      verdict($sformatf("random bank %0d on bank %0d", k, b));
+    end
+  endtask
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+
+  int unsigned seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("slot scheduler testbench: W %0d, %0d nodes, C_MAX %0d, P_MAX %0d, seed %0d", W,
+             NODES, C_MAX, P_MAX, seed);
+    cfg_req      = '0;
+    in_use       = '0;
+    accept_valid = 1'b0;
+    accept_bank  = 1'b0;
+    len_written  = 1'b0;
+    slow_nodes   = 1'b0;
+    accept_cycle = '{-10, -10};
+    rst_n        = 1'b0;
+    cycle();
+
+    directed();
+    random_banks();
+
+    // Reset in mid-validation
+    commit(2'b00, "empty commit");
+    begin
+      logic [31:0] rdata;
+      bit          err;
+      bus(1'b1, REG_CTRL, 32'd3, 4'hF, rdata, err);
+      repeat (5) cycle();
+      reset();
+      check_status("reset in mid-validation");
+      read_check(0, REG_P);
+      read_check(1, REG_MAP);
+      verdict("reset in mid-validation");
+    end
+
+    $display("validation codes: valid %0d, P %0d, L %0d, count %0d, slot %0d, overlap %0d, chain %0d",
+             code_count[0], code_count[1], code_count[2], code_count[3], code_count[4],
+             code_count[5], code_count[6]);
+    $display("longest BUSY seen: at least %0d cycles, %0d length checks", worst_busy,
+             starts_seen);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "slot scheduler testbench failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+--timescale 1ns/1ps
++incdir+rtl
+rtl/sw_pkg.sv
+rtl/build/small/sw_build_pkg.sv
+rtl/sched/sw_slot_sched.sv
+dv/unit/sched/tb_sched.sv

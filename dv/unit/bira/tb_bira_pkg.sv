@@ -1070,10 +1070,6 @@ package tb_bira_pkg;
         end
       end
 
-      // End of test while allocation runs is ignored
-      late_case("directed end_first_busy_cycle", MAP_EXACT, 0, 1);
-      late_case("directed end_mid_allocation", MAP_STORE_FULL, 0, 5);
-
       // Geometry corners
       map = maker.make(MAP_FULL_COL);
       map.rows = 1;
@@ -1083,6 +1079,14 @@ package tb_bira_pkg;
       map.add_main(0, 0);
       map.settle();
       run_map(map, "directed single_cell_memory");
+    endtask
+
+    // Ends of test while allocation runs. The repair-rate campaign leaves
+    // them out, so its maps and its figure stay as they were.
+    task automatic busy_ends();
+      late_case("directed end_first_busy_cycle", MAP_EXACT, 0, 1);
+      late_case("directed end_mid_allocation", MAP_STORE_FULL, 0, 5);
+      late_case("directed end_late_allocation", MAP_DENSE, 0, 12);
     endtask
 
     // Fails while allocation runs, in its first cycle and later. They run
@@ -1147,6 +1151,7 @@ package tb_bira_pkg;
         map = maker.make(maker.pick_kind());
         run_map(map, $sformatf("map %0d %s", n, map.kind.name()));
       end
+      if (!late_only && !campaign) busy_ends();
       repeat (4) cycle();
 
       // Summary

@@ -337,7 +337,7 @@ module sw_framer_relock #(
   end
 `else
   a_relock :
-  assert property (@(posedge clk) rst_n && checked |-> relocked);
+  assert property (@(posedge clk) disable iff (!rst_n) checked |-> relocked);
   m_record_from_tester :
   assume property (@(posedge clk)
     rst_n && u_framer.ref_load |-> record_lag != '0 && record_lag <= SEQ_W'(SEQ_LAG_MAX));

@@ -122,7 +122,9 @@ module sw_framer_relock_tb;
         // A sync word and a header in the payload now and then
         if ($urandom_range(63) == 0) payload = SW_SYNC_WORD[7:0];
       end
-      @(posedge clk);
+      // Reset for the next trial goes in at the falling edge, because a
+      // reset in the time step of the check edge disables the assertion.
+      @(negedge clk);
       if (seen) checks++;
       else $error("trial %0d reached no relock check in %0d cycles", trial, TRIAL_CYCLES);
     end

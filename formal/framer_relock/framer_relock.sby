@@ -4,16 +4,20 @@
 
 [tasks]
 prove
+deep
 cover
 
 [options]
 prove: mode bmc
 prove: depth 42
+deep: mode bmc
+deep: depth 44
 cover: mode cover
-cover: depth 42
+cover: depth 43
 
 [engines]
 prove: abc bmc3
+deep: abc bmc3
 cover: smtbmc yices
 
 [script]

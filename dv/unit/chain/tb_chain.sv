@@ -15,8 +15,8 @@ module tb_chain;
   localparam int unsigned SPARES_ALL = MEMS * ELEMS;
   localparam int unsigned WATCHDOG = 20000;
 
-  // Visit slack of a collected record, in cycles before the previous one
-  // was presented. The specification leaves the visit pipeline open.
+  // A collect may visit a spare up to this many cycles before the previous
+  // record was presented, as the depth of its visit pipeline is not fixed.
   localparam int unsigned VISIT_SLACK = 2;
 
   typedef struct {

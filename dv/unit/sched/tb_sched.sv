@@ -139,8 +139,8 @@ module tb_sched;
     return result;
   endfunction
 
-  // Validation as the interface specification gives it: bank rules, then
-  // every rule of one enabled node before the next node.
+  // Expected validation result. Bank rules come first, then every rule of
+  // one enabled node before the next node.
   function automatic void validate(int b, output int code, output int node);
     int p;
     int l;
@@ -616,7 +616,7 @@ module tb_sched;
     logic [31:0] maps    [NODES];
     logic [31:0] rdata;
     bit          err;
-    int          last    ;
+    int          last;
     int          longest_node;
 
     // Reset values

@@ -387,7 +387,10 @@ module tb_chain;
     collect_start = 1'b0;
     col_ready     = 1'b0;
     ready_percent = 100;
-    rst_n         = 1'b0;
+
+    // A falling edge, so that the asynchronous reset takes the random state
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     cycle();
 
     // Reset and single records

@@ -909,7 +909,10 @@ module tb_sched;
     len_written  = 1'b0;
     slow_nodes   = 1'b0;
     accept_cycle = '{-10, -10};
-    rst_n        = 1'b0;
+
+    // A falling edge, so that the asynchronous reset takes the random state
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     cycle();
 
     directed();

@@ -104,6 +104,11 @@ module tb_sched;
 
   int          chain_len [NODES][C_MAX];
 
+  // Loop bounds held in variables, so that the loops over nodes and chains
+  // are not unrolled when the bench is compiled for coverage
+  int          node_count;
+  int          chain_count;
+
   int          cycle_count;
   int          errors;
   string       first_error;
@@ -134,7 +139,7 @@ module tb_sched;
   function automatic int longest(int node, int count);
     int result;
     result = 0;
-    for (int c = 0; c < count && c < C_MAX; c++)
+    for (int c = 0; c < count && c < chain_count; c++)
       if (chain_len[node][c] > result) result = chain_len[node][c];
     return result;
   endfunction
@@ -156,7 +161,7 @@ module tb_sched;
       code = ERR_PATLEN;
       return;
     end
-    for (int n = 0; n < NODES; n++) begin
+    for (int n = 0; n < node_count; n++) begin
       int count;
       int offset;
       int width;
@@ -173,7 +178,7 @@ module tb_sched;
         code = ERR_SLOT;
         return;
       end
-      for (int other = 0; other < NODES; other++) begin
+      for (int other = 0; other < node_count; other++) begin
         int other_offset;
         int other_width;
         if (other == n || !reg_map[b][other][31]) continue;
@@ -216,7 +221,7 @@ module tb_sched;
       starts_seen++;
       check_running = 1'b1;
       check_age     = 0;
-      for (int n = 0; n < NODES; n++) begin
+      for (int n = 0; n < node_count; n++) begin
         int count;
         int l;
         count          = field(reg_map[b][n], 16, 7);
@@ -226,7 +231,7 @@ module tb_sched;
       end
     end
     if (check_running) check_age++;
-    for (int n = 0; n < NODES; n++) begin
+    for (int n = 0; n < node_count; n++) begin
       lencheck_ok[n] <= (check_running && check_age >= check_delay[n]) ? check_truth[n] :
           1'($urandom());
     end
@@ -388,7 +393,7 @@ module tb_sched;
     if (bank[b].plen != field(reg_p[b], 0, 13) || bank[b].patlen != field(reg_l[b], 0, 16) ||
         bank[b].limit != field(reg_limit[b], 0, 12))
       error($sformatf("bank[%0d] outputs differ from its registers", b));
-    for (int n = 0; n < NODES; n++) begin
+    for (int n = 0; n < node_count; n++) begin
       if (nmap[b][n].enable !== reg_map[b][n][31] ||
           (reg_map[b][n][31] && (nmap[b][n].compare !== reg_map[b][n][30] ||
                                  nmap[b][n].count != field(reg_map[b][n], 16, 7) ||
@@ -465,7 +470,7 @@ module tb_sched;
     write_bank(b, REG_P, p);
     write_bank(b, REG_L, l);
     write_bank(b, REG_LIMIT, limit);
-    for (int n = 0; n < NODES; n++) begin
+    for (int n = 0; n < node_count; n++) begin
       if (maps[n] !== reg_map[b][n] || ($urandom() % 8) == 0)
         write_bank(b, REG_MAP + 4 * n, maps[n]);
     end
@@ -494,8 +499,8 @@ module tb_sched;
     p      = draw(W, P_MAX);
     limit  = draw(0, 4095);
     active = draw(0, NODES);
-    foreach (order[n]) order[n] = n;
-    for (int n = NODES - 1; n > 0; n--) begin
+    for (int n = 0; n < node_count; n++) order[n] = n;
+    for (int n = node_count - 1; n > 0; n--) begin
       int other;
       int swap;
       other        = draw(0, n);
@@ -503,7 +508,8 @@ module tb_sched;
       order[n]     = order[other];
       order[other] = swap;
     end
-    foreach (maps[n]) maps[n] = map_word(1'b0, $urandom() % 2, draw(0, 127), draw(0, 8191));
+    for (int n = 0; n < node_count; n++)
+      maps[n] = map_word(1'b0, $urandom() % 2, draw(0, 127), draw(0, 8191));
 
     offset = draw(0, 3);
     worst  = 0;
@@ -563,8 +569,8 @@ module tb_sched;
 
   // Chain lengths of every node, mostly short with a few long ones
   task automatic draw_chain_lengths();
-    for (int n = 0; n < NODES; n++)
-      for (int c = 0; c < C_MAX; c++)
+    for (int n = 0; n < node_count; n++)
+      for (int c = 0; c < chain_count; c++)
         chain_len[n][c] = ($urandom() % 16 == 0) ? draw(0, 65535) : draw(0, 400);
   endtask
 
@@ -592,7 +598,7 @@ module tb_sched;
       reg_limit[b]    = '0;
       model_valid[b]  = 1'b0;
       result_known[b] = 1'b0;
-      for (int n = 0; n < NODES; n++) reg_map[b][n] = '0;
+      for (int n = 0; n < node_count; n++) reg_map[b][n] = '0;
     end
     cycle();
   endtask
@@ -609,7 +615,7 @@ module tb_sched;
   endtask
 
   task automatic clear_maps(ref logic [31:0] maps[NODES]);
-    foreach (maps[n]) maps[n] = map_word(1'b0, 1'b0, 0, 0);
+    for (int n = 0; n < node_count; n++) maps[n] = map_word(1'b0, 1'b0, 0, 0);
   endtask
 
   task automatic directed();
@@ -625,7 +631,7 @@ module tb_sched;
       read_check(b, REG_P);
       read_check(b, REG_L);
       read_check(b, REG_LIMIT);
-      for (int n = 0; n < NODES; n++) read_check(b, REG_MAP + 4 * n);
+      for (int n = 0; n < node_count; n++) read_check(b, REG_MAP + 4 * n);
     end
     check_status("reset");
     bus(1'b0, REG_CTRL, '0, 4'h0, rdata, err);
@@ -660,7 +666,7 @@ module tb_sched;
     directed_bank("L = 0", 1, W, 0, maps, ERR_PATLEN);
 
     // Chain count limits
-    for (int n = 0; n < NODES; n++) for (int c = 0; c < C_MAX; c++) chain_len[n][c] = 10;
+    for (int n = 0; n < node_count; n++) for (int c = 0; c < chain_count; c++) chain_len[n][c] = 10;
     clear_maps(maps);
     maps[NODES-1] = map_word(1'b1, 1'b0, C_MAX, 0);
     directed_bank("chain count C_MAX", 0, P_MAX, 10, maps, ERR_NONE);
@@ -700,7 +706,7 @@ module tb_sched;
     draw_chain_lengths();
     clear_maps(maps);
     longest_node = NODES - 1;
-    for (int c = 0; c < C_MAX; c++) chain_len[longest_node][c] = 100 + c;
+    for (int c = 0; c < chain_count; c++) chain_len[longest_node][c] = 100 + c;
     chain_len[longest_node][C_MAX-1] = 60000;
     maps[longest_node] = map_word(1'b1, 1'b0, C_MAX - 1, 0);
     last = 100 + C_MAX - 2;
@@ -789,10 +795,10 @@ module tb_sched;
       int          p;
       int          l;
       int          limit;
-      for (int n = 0; n < NODES; n++) maps[n] = map_word(1'b1, 1'b0, 1, n);
+      for (int n = 0; n < node_count; n++) maps[n] = map_word(1'b1, 1'b0, 1, n);
       load_bank(0, P_MAX, 65535, 0, maps);
       if (round == 0) begin
-        for (int n = 0; n < NODES; n++) chain_len[n][0] = n;
+        for (int n = 0; n < node_count; n++) chain_len[n][0] = n;
       end else begin
         random_bank(p, l, limit, maps);
       end
@@ -898,6 +904,8 @@ module tb_sched;
   int unsigned seed;
 
   initial begin
+    node_count  = NODES;
+    chain_count = C_MAX;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("slot scheduler testbench: W %0d, %0d nodes, C_MAX %0d, P_MAX %0d, seed %0d", W,

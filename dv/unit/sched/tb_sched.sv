@@ -27,6 +27,9 @@ module tb_sched;
   localparam int REG_CTRL = 'h800;
   localparam int REG_STATUS = 'h804;
 
+  // Offsets in the window that hold no register, or are misaligned
+  localparam int UNMAPPED[6] = '{'h00C, 'h002, 'h401, 'h100 + 4 * NODES, 'h808, 'h0F0};
+
   localparam logic [31:0] MASK_P = 32'h0000_1FFF;
   localparam logic [31:0] MASK_L = 32'h0000_FFFF;
   localparam logic [31:0] MASK_LIMIT = 32'h0000_0FFF;
@@ -653,6 +656,21 @@ module tb_sched;
     end
     bus(1'b1, REG_STATUS, '1, 4'hF, rdata, err);
     if (err !== 1'b1) error("write of BANK_STATUS accepted");
+
+    // Holes in the window and misaligned addresses
+    foreach (UNMAPPED[k]) begin
+      for (int write = 0; write < 2; write++) begin
+        bus(write[0], UNMAPPED[k], '1, 4'hF, rdata, err);
+        if (err !== 1'b1)
+          error($sformatf("%s of unmapped offset %h accepted", write ? "write" : "read",
+                          UNMAPPED[k]));
+      end
+    end
+    for (int b = 0; b < 2; b++) begin
+      read_check(b, REG_P);
+      read_check(b, REG_L);
+      read_check(b, REG_LIMIT);
+    end
     check_status("after a BANK_STATUS write");
     verdict("field masks and byte strobes");
 

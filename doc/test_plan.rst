@@ -35,6 +35,9 @@ for each build unless the table says otherwise.
      - ``tb_seq``
      - ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``, ``sw_seq_unload``,
        ``sw_seq_queue``
+   * - ``sched``
+     - ``tb_sched``
+     - ``sw_slot_sched``, with a model of the nodes' chain length check
    * - ``node``
      - ``tb_node``
      - ``sw_node``, ``sw_node_cmp``, ``sw_node_regs``, ``sw_node_resp``
@@ -54,6 +57,13 @@ for each build unless the table says otherwise.
    * - ``bira`` (large build only)
      - ``tb_bira``
      - ``sw_bira``, ``sw_bira_store``
+   * - ``bira_late`` (large build only)
+     - ``tb_bira_late``
+     - ``sw_bira``, ``sw_bira_store``, with fails presented during
+       allocation
+   * - ``chain``
+     - ``tb_chain``
+     - ``sw_repair_chain``
    * - ``bist``
      - ``tb_bist``
      - ``sw_bist_group``, ``sw_bist_seq``, ``sw_bist_regs``,
@@ -98,7 +108,7 @@ Interface Specification.
      - ``c_end_held_by_egress``, ``c_record_queue_full``
    * - Slot map banks, validation and banks in use (5)
      - ``join_leave``, ``bank_errors``, ``resp_join_3w2``, ``resp_join_pmax``
-     - ``regs``
+     - ``regs``, ``sched``
      - ``c_bank_write_in_use``, ``c_bank_write_at_accept``,
        ``c_commit_refused``, ``c_bank_err_plen``, ``c_bank_err_patlen``,
        ``c_node_err_count``, ``c_node_err_slot``, ``c_node_err_overlap``,
@@ -160,12 +170,12 @@ Interface Specification.
        ``c_src_resp_limit``, ``c_src_refused``, ``c_src_abort``
    * - Redundancy analysis (17)
      - ``mem_smoke``, ``mem_march``, ``mem_corners``, ``mem_campaign``
-     - ``bira``, ``bist``
+     - ``bira``, ``bira_late``, ``bist``
      - ``c_bist_run_done`` and the testbench points of section 2.1
    * - Memory test and repair (18)
      - ``mem_smoke``, ``mem_march``, ``mem_confirm``, ``mem_corners``,
        ``mem_soft_repair``, ``mem_reset``, ``mem_campaign``
-     - ``bist``, ``ram``
+     - ``bist``, ``chain``, ``ram``
      - ``c_bist_run_done`` and the testbench points of section 2.1
    * - Fuse controller and power-up load (19)
      - ``fuse_*`` and ``powerup`` (section 2.1), ``mem_smoke``, and every

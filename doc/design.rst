@@ -410,7 +410,7 @@ them.
      - Every final record
      - By the send side at each status header
    * - Output
-     - 72 (``out_depth``), even and odd
+     - 128 (``out_depth``), even and odd
      - Up to two finished beats per cycle
      - One per cycle by the send side
 
@@ -516,10 +516,10 @@ have not been measured.
      - 4
      - 4
    * - Output queue
-     - T_W + 2 x L_K
+     - T_W + 2 x L_K, two banks of 2^n entries
      - 70
      - 66
-     - 72
+     - 128
    * - Control queue
      - 2 x (ceil((N_BEAT + T_W) / F_MIN) + 1) + R_A
      - 192
@@ -527,8 +527,8 @@ have not been measured.
      - 256, 64
    * - Unload queue
      - N_BEAT + P_MAX / W + ``out_depth`` + T_W + R_A
+     - 502
      - 446
-     - 390
      - 512
    * - Replay queue
      - N_BEAT + P_MAX / W + T_W + 2 x L_K + H
@@ -547,7 +547,9 @@ adds at most T_W beats to the stimulus FIFO. Afterwards shifting and unload
 run at up to two beats per cycle while the send side drains one, so the
 backlog moves into the output queue, and up to 2 x L_K unload beats hold
 credit on the way. A shortfall of credit only delays unloads and never
-overflows a queue.
+overflows a queue. The queue is set to 128 entries because each of its two
+banks must hold 2^n entries, so that no address of the RAM wrapper lies past
+the end of its array.
 
 With P >= W a beat touches at most two packets, so four window entries cover
 the packets of short beats in flight. After a packet of P_MAX bits, however,

@@ -67,7 +67,7 @@ The following values are the same in both builds.
    * - Egress replay queue
      - 1024 beats
    * - Egress output queue
-     - 72 beats
+     - 128 beats
    * - Egress record queue
      - 16 records
    * - Slowest specified core acknowledge A_MAX

@@ -563,6 +563,7 @@ module sw_seq_ingest #(
       ebeat.data           <= d.data;
       ebeat.prov           <= d_sof ? d.desc.prov : frame_prov;
       ebeat.seq            <= d_sof ? d.desc.seq : frame_seq;
+      ebeat.bank           <= d_sof ? d.desc.bank : frame_bank;
       ebeat.empty          <= d_sof && (d.desc.count == '0);
       ebeat.last_payload   <= d_payload && in_frame && beat_last;
       handoff              <= '0;

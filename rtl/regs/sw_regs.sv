@@ -52,6 +52,8 @@ module sw_regs #(
 
   localparam int unsigned IRQ_BITS = 9;
   localparam int unsigned NUM_COUNTERS = 11;
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned MISS_ADD_W = 9;
   localparam int unsigned MASK_BYTES = 3;
 
   localparam logic [7:0] WINDOW_GLOBAL = 8'h00;
@@ -225,28 +227,57 @@ module sw_regs #(
   // Event counters
   // --------------------------------------------------------------------------
 
-  logic [31:0] counter  [NUM_COUNTERS];
-  logic [31:0] increment[NUM_COUNTERS];
+  logic [     COUNT_W-1:0] counter     [NUM_COUNTERS];
+
+  // The missing-frame counter takes an amount, not a pulse, so its bit of
+  // count_event stays zero and unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_COUNTERS-1:0] count_event;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    increment[CNT_FRAMES_OK]      = 32'(events.frame_ok);
-    increment[CNT_FRAMES_CRC_ERR] = 32'(events.crc_err);
-    increment[CNT_FRAMES_MISSING] = 32'(events.miss_add);
-    increment[CNT_LOCK_LOSS]      = 32'(events.lock_loss);
-    increment[CNT_CAPTURES]       = 32'(events.capture);
-    increment[CNT_SUPPRESSED]     = 32'(events.suppressed);
-    increment[CNT_OVERRUNS]       = 32'(events.overrun);
-    increment[CNT_TIMEOUTS]       = 32'(events.timeout);
-    increment[CNT_ADOPTED]        = 32'(events.adopted);
-    increment[CNT_ABANDONED]      = 32'(events.abandoned);
-    increment[CNT_HDR_REJECT]     = 32'(events.hdr_reject);
+    count_event                     = '0;
+    count_event[CNT_FRAMES_OK]      = events.frame_ok;
+    count_event[CNT_FRAMES_CRC_ERR] = events.crc_err;
+    count_event[CNT_LOCK_LOSS]      = events.lock_loss;
+    count_event[CNT_CAPTURES]       = events.capture;
+    count_event[CNT_SUPPRESSED]     = events.suppressed;
+    count_event[CNT_OVERRUNS]       = events.overrun;
+    count_event[CNT_TIMEOUTS]       = events.timeout;
+    count_event[CNT_ADOPTED]        = events.adopted;
+    count_event[CNT_ABANDONED]      = events.abandoned;
+    count_event[CNT_HDR_REJECT]     = events.hdr_reject;
+  end
+
+  // The missing-frame count can grow by up to 511 in one cycle. The new
+  // amount is held in its own register and added in the next cycle, so the
+  // late event never reaches the carry chain. The count seen by a read is the
+  // sum of both registers, which equals the count of every earlier event.
+  logic [   COUNT_W-1:0] missing_base;
+  logic [MISS_ADD_W-1:0] missing_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      missing_base    <= '0;
+      missing_pending <= '0;
+    end else if (clear_counters) begin
+      missing_base    <= '0;
+      missing_pending <= '0;
+    end else begin
+      missing_base    <= missing_base + COUNT_W'(missing_pending);
+      missing_pending <= events.miss_add;
+    end
   end
 
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) counter[i] <= '0;
-      else if (clear_counters) counter[i] <= '0;
-      else counter[i] <= counter[i] + increment[i];
+    if (i == CNT_FRAMES_MISSING) begin : g_missing
+      assign counter[i] = missing_base + COUNT_W'(missing_pending);
+    end else begin : g_event
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) counter[i] <= '0;
+        else if (clear_counters) counter[i] <= '0;
+        else if (count_event[i]) counter[i] <= counter[i] + COUNT_W'(1);
+      end
     end
   end
 
@@ -435,6 +466,18 @@ module sw_regs #(
 
   a_bus_answer_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) bus_wait <= BUS_WAIT_MAX);
+
+  logic [COUNT_W-1:0] chk_missing_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_missing_q <= '0;
+    else if (clear_counters) chk_missing_q <= '0;
+    else chk_missing_q <= chk_missing_q + COUNT_W'(events.miss_add);
+  end
+
+  a_missing_count_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counter[CNT_FRAMES_MISSING] == chk_missing_q);
 
   logic [7:0] bus_window;
 

@@ -237,6 +237,7 @@ module sw_bira #(
 
   logic [     CHOICE_W-1:0] choice;
   logic [        DEPTH-1:0] selected;
+  logic [        DEPTH-1:0] selected_following;
   logic [       PICK_W-1:0] selected_count;
   logic [       GROUPS-1:0] covered;
   logic [GROUP_COUNT_W-1:0] covered_count;
@@ -245,8 +246,11 @@ module sw_bira #(
   logic                     beyond_repair;
   logic                     empty;
 
+  // The subset of each choice is registered beside the choice, which keeps
+  // the table lookup out of the coverage check.
+  assign selected_following = CHOICE[choice+1'b1];
+
   always_comb begin
-    selected       = CHOICE[choice];
     selected_count = PICK_W'($unsigned($countones(selected)));
     covered        = must_col;
     for (int unsigned k = 0; k < DEPTH; k++) begin
@@ -330,26 +334,29 @@ module sw_bira #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state  <= STATE_COLLECT;
-      choice <= '0;
-      done   <= 1'b0;
-      result <= RESULT_NONE;
-      rec    <= '0;
+      state    <= STATE_COLLECT;
+      choice   <= '0;
+      selected <= CHOICE[0];
+      done     <= 1'b0;
+      result   <= RESULT_NONE;
+      rec      <= '0;
     end else if (start) begin
-      state  <= STATE_COLLECT;
-      choice <= '0;
-      done   <= 1'b0;
-      result <= RESULT_NONE;
-      rec    <= '0;
+      state    <= STATE_COLLECT;
+      choice   <= '0;
+      selected <= CHOICE[0];
+      done     <= 1'b0;
+      result   <= RESULT_NONE;
+      rec      <= '0;
     end else begin
       done <= 1'b0;
       case (state)
         STATE_COLLECT: begin
           if (end_seen) begin
-            state  <= STATE_CHECK;
-            choice <= '0;
-            result <= RESULT_NONE;
-            rec    <= '0;
+            state    <= STATE_CHECK;
+            choice   <= '0;
+            selected <= CHOICE[0];
+            result   <= RESULT_NONE;
+            rec      <= '0;
           end
         end
         STATE_CHECK: begin
@@ -371,7 +378,8 @@ module sw_bira #(
             done   <= 1'b1;
             result <= RESULT_UNREPAIRABLE;
           end else begin
-            choice <= choice + 1'b1;
+            choice   <= choice + 1'b1;
+            selected <= selected_following;
           end
         end
         default: state <= STATE_COLLECT;
@@ -431,6 +439,9 @@ module sw_bira #(
   a_done_bound :
   assert property (@(posedge clk) disable iff (!rst_n || start)
       test_done && !busy |-> ##[1:CHOICES+2] done);
+
+  a_selected_follows_choice :
+  assert property (@(posedge clk) disable iff (!rst_n) selected == CHOICE[choice]);
 
   a_no_fail_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) fail_valid |-> !busy);

@@ -83,8 +83,8 @@ module sw_delin #(
   logic                  lock_pass;
   logic                  eligible;
 
-  assign common_ok = sync_match && header_ok && bank[header.bank].valid &&
-                     (header.count <= bank[header.bank].limit);
+  // The count limit is checked a stage earlier, in header_ok
+  assign common_ok = sync_match && header_ok && bank[header.bank].valid;
   assign pattern_conflict = pattern_open && !header.first && (header.bank != pattern_bank);
 
   assign seq_diff = header.seq - ref_seq;

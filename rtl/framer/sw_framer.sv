@@ -64,16 +64,25 @@ module sw_framer #(
   // Input register and sync window
   // --------------------------------------------------------------------------
 
-  logic                     in_valid_q;
-  logic [W-1:0]             in_data_q;
-  logic                     s1_valid_q;
-  logic [ 63:0]             window_q;
-  logic [  1:0][PLEN_W-1:0] plen_q;
+  logic                    in_valid_q;
+  logic       [     W-1:0] in_data_q;
+  logic                    s1_valid_q;
+  logic       [      63:0] window_q;
+  logic       [      63:0] window_next;
+  // Only the bank field is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  sw_header_t              next_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [PLEN_W-1:0] plen_q;
 
-  // The packet width is taken a cycle early to keep the bank registers off
-  // the multiply path. A bank write clears VALID, and VALID returns only
-  // after a commit and validation, long after the header check has seen it
-  // low, so a stale width is never used.
+  // The packet width and the count limit are read a cycle early, to keep the
+  // bank registers off the multiply and the header check. The width is picked
+  // by the bank of the header that the window will hold. A bank write clears
+  // VALID, which returns only after a commit and validation, long after the
+  // header check has seen it low, so a stale value is never used.
+  assign window_next = {in_data_q, window_q[63:W]};
+  assign next_header = window_next[63:32];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid_q <= 1'b0;
@@ -85,8 +94,10 @@ module sw_framer #(
       in_valid_q <= in_valid;
       in_data_q  <= in_data;
       s1_valid_q <= in_valid_q;
-      if (in_valid_q) window_q <= {in_data_q, window_q[63:W]};
-      for (int b = 0; b < 2; b++) plen_q[b] <= bank[b].plen;
+      if (in_valid_q) begin
+        window_q <= window_next;
+        plen_q   <= bank[next_header.bank].plen;
+      end
     end
   end
 
@@ -108,7 +119,7 @@ module sw_framer #(
   assign s1_header    = window_q[63:32];
   assign s1_sync      = (window_q[31:0] == SW_SYNC_WORD);
   assign s1_header_ok = !s1_header.reserved && (sw_hcrc8(window_q[63:32]) == s1_header.hcrc);
-  assign s1_plen      = plen_q[s1_header.bank];
+  assign s1_plen      = plen_q;
   assign s1_prod_lo   = s1_header.count * s1_plen[MUL_SPLIT-1:0];
   assign s1_prod_hi   = s1_header.count * s1_plen[PLEN_W-1:MUL_SPLIT];
 
@@ -177,7 +188,7 @@ module sw_framer #(
       s3_valid_q      <= s2_valid_q;
       s3_data_q       <= s2_data_q;
       s3_sync_q       <= s2_sync_q;
-      s3_header_ok_q  <= s2_header_ok_q;
+      s3_header_ok_q  <= s2_header_ok_q && (s2_header_q.count <= bank[s2_header_q.bank].limit);
       s3_header_q     <= s2_header_q;
       s3_body_beats_q <= s2_body_beats;
       s3_header_crc_q <= s2_header_crc;
@@ -742,6 +753,12 @@ module sw_framer #(
   a_in_use_on_accept :
   assert property (@(posedge clk) disable iff (!rst_n) accept_valid |=> in_use[$past(accept_bank)]);
   for (genvar b = 0; b < 2; b++) begin : g_bank_checks
+    a_limit_stable_while_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) bank[b].valid && $past(
+        bank[b].valid
+    ) |-> bank[b].limit == $past(
+        bank[b].limit
+    ));
     a_plen_stable_while_valid :
     assert property (@(posedge clk) disable iff (!rst_n) bank[b].valid && $past(
         bank[b].valid

@@ -39,5 +39,8 @@ rtl/fuse/sw_secded_enc.sv
 rtl/fuse/sw_secded_dec.sv
 rtl/fuse/sw_fuse_regs.sv
 rtl/fuse/sw_fuse_collect.sv
+rtl/fuse/sw_fuse_send.sv
+rtl/fuse/sw_fuse_load.sv
+rtl/fuse/sw_fuse_program.sv
 rtl/fuse/sw_fuse_ctrl.sv
 rtl/top/sw_psn.sv

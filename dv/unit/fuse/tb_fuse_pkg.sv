@@ -148,6 +148,11 @@ package tb_fuse_pkg;
       return {1'b1, 8'hA5, 6'(count), 9'h0, crc_value};
     endfunction
 
+    // Blank, or a data word with clear reserved bits
+    static function bit skippable(logic [55:0] word);
+      return !word[55] && word[54:40] == 0;
+    endfunction
+
     static function bit header_ok(logic [55:0] word, int index);
       return word[55] && word[54:47] == 8'hA5 && word[40:32] == 0 && word[46:41] != 0 &&
           index + int'(word[46:41]) < HALF;
@@ -221,7 +226,7 @@ package tb_fuse_pkg;
     logic [63:0] view       [WORDS];
     bit          seen       [WORDS];
 
-    // A word is counted once for each insertion attempt that reads it.
+    // Every word is read at most once in a load, so it is counted once.
     function word_state_e fetch(int copy, int index, output logic [55:0] data);
       word_state_e result;
       result = fuse_code::decode(view[copy*HALF+index], data);
@@ -230,6 +235,7 @@ package tb_fuse_pkg;
         words_read++;
         if (result == WORD_CORRECTED) corrected[copy]++;
         if (result == WORD_BAD) bad[copy]++;
+        if (copy == 0 && view[index] != 0 && index + 1 > next_free) next_free = index + 1;
       end
       return result;
     endfunction
@@ -261,12 +267,28 @@ package tb_fuse_pkg;
       end
     endfunction
 
+    function void accept(ref logic [55:0] words[$], input int index, input bit fallback);
+      commit(words);
+      insertions++;
+      if (fallback) retries++;
+      if (index + 1 + words.size() > next_free) next_free = index + 1 + words.size();
+    endfunction
+
+    // Scan of section 19.2: a blank word or a clean data word at a header
+    // position is skipped, anything else is checked against both copies.
     function void run();
       int          index;
-      logic [55:0] header;
+      logic [55:0] word;
+      logic [55:0] header_a;
       logic [55:0] header_b;
+      logic [55:0] first;
+      logic [55:0] second;
       logic [55:0] words    [$];
-      bit          from_b;
+      bit          valid_a;
+      bit          valid_b;
+      bit          blank_b;
+      bit          b_first;
+      bit          odd;
       applied.delete();
       fail       = 0;
       insertions = 0;
@@ -277,50 +299,64 @@ package tb_fuse_pkg;
       bad        = '{0, 0};
       next_free  = 0;
       index      = 0;
+      foreach (seen[i]) seen[i] = 0;
       while (index < HALF && !fail) begin
-        foreach (seen[i]) seen[i] = 0;
-        if (view[index] != 0) next_free = index + 1;
-        from_b = 0;
-        if (fetch(0, index, header) == WORD_BAD) begin
-          from_b = 1;
-          if (fetch(1, index, header) == WORD_BAD) begin
+        valid_a = 0;
+        valid_b = 0;
+        blank_b = 0;
+        header_a = 0;
+        header_b = 0;
+        if (fetch(0, index, word) == WORD_BAD) begin
+          if (fetch(1, index, word) == WORD_BAD) begin
             fail = 1;
             break;
           end
-        end
-        if (!header[55]) begin
-          index++;
-          continue;
-        end
-        if (fuse_code::header_ok(header, index)) begin
-          if (pass(0, index, int'(header[46:41]), header[31:0], words)) begin
-            commit(words);
-            insertions++;
-            index += 1 + int'(header[46:41]);
-            if (index > next_free) next_free = index;
+          if (fuse_code::skippable(word)) begin
+            index++;
             continue;
           end
-          if (fail) break;
+          header_b = word;
+          valid_b  = fuse_code::header_ok(word, index);
+        end else begin
+          if (fuse_code::skippable(word)) begin
+            index++;
+            continue;
+          end
+          header_a = word;
+          valid_a  = fuse_code::header_ok(word, index);
+          valid_b  = fetch(1, index, header_b) != WORD_BAD && fuse_code::header_ok(header_b, index);
+          blank_b  = view[HALF+index] == 0;
         end
-        header_b = header;
-        if (!from_b && fetch(1, index, header_b) == WORD_BAD) header_b = header;
-        if (header_b == 0) begin
-          index++;
+        if (!valid_a && !valid_b) begin
+          if (blank_b) begin
+            index++;
+            continue;
+          end
+          fail = 1;
+          break;
+        end
+        b_first = !valid_a || (valid_b && header_b[46:41] < header_a[46:41]);
+        first   = b_first ? header_b : header_a;
+        second  = (valid_a && valid_b) ? (b_first ? header_a : header_b) : first;
+        if (pass(0, index, int'(first[46:41]), first[31:0], words)) begin
+          accept(words, index, b_first);
+          index += 1 + int'(first[46:41]);
           continue;
         end
-        if (!fuse_code::header_ok(header_b, index)) begin
-          fail = 1;
-          break;
+        if (fail) break;
+        odd = 0;
+        foreach (words[k]) if (!fuse_code::skippable(words[k])) odd = 1;
+        if (pass(1, index, int'(second[46:41]), second[31:0], words)) begin
+          accept(words, index, 1);
+          index += 1 + int'(second[46:41]);
+          continue;
         end
-        if (!pass(1, index, int'(header_b[46:41]), header_b[31:0], words)) begin
-          fail = 1;
-          break;
+        if (fail) break;
+        if (blank_b && !odd) begin
+          index += 1 + int'(second[46:41]);
+          continue;
         end
-        commit(words);
-        insertions++;
-        retries++;
-        index += 1 + int'(header_b[46:41]);
-        if (index > next_free) next_free = index;
+        fail = 1;
       end
       if (fail) applied.delete();
       foreach (applied[k]) if (applied[k].mem < MEMS) records++;
@@ -755,6 +791,13 @@ package tb_fuse_pkg;
         partial.install();
         miscorrect(at + 1);
         load_and_check("header in copy A only", expect_load);
+        check(!expect_load.fail && expect_load.insertions == 2 && expect_load.retries == 1,
+              "reference did not take the half-written insertion from copy B");
+        // Copy B's data word missing as well: the insertion is skipped
+        partial.raw[HALF+at+1] = '0;
+        partial.install();
+        flip_bits(at + 1, 2);
+        load_and_check("header and data in copy A only", expect_load);
         check(!expect_load.fail && expect_load.insertions == 1 && expect_load.retries == 0,
               "reference did not skip the half-written insertion");
       end

@@ -551,14 +551,11 @@ package tb_fuse_pkg;
       check(0, "controller stayed busy");
     endtask
 
-    // Compare the chains with the reference load of the current array
-    task check_load(ref_load expect_load, string what);
-      logic [31:0] value;
-      bit          want_en    [SPARES];
-      int          want_addr  [SPARES];
-      int          mismatches;
-      check(vif.load_fail == expect_load.fail, $sformatf(
-            "%s: load_fail %0b, reference %0b", what, vif.load_fail, expect_load.fail));
+    // Spares of the chains that differ from a reference load
+    function int spare_mismatches(ref_load expect_load);
+      bit want_en   [SPARES];
+      int want_addr [SPARES];
+      int mismatches;
       foreach (want_en[i]) begin
         want_en[i]   = 0;
         want_addr[i] = 0;
@@ -576,6 +573,16 @@ package tb_fuse_pkg;
         if (want_en[i] != chains.enabled[i] || (want_en[i] && want_addr[i] != chains.address[i]))
           mismatches++;
       end
+      return mismatches;
+    endfunction
+
+    // Compare the chains with the reference load of the current array
+    task check_load(ref_load expect_load, string what);
+      logic [31:0] value;
+      int          mismatches;
+      check(vif.load_fail == expect_load.fail, $sformatf(
+            "%s: load_fail %0b, reference %0b", what, vif.load_fail, expect_load.fail));
+      mismatches = spare_mismatches(expect_load);
       check(mismatches == 0, $sformatf("%s: %0d spares differ from the reference", what, mismatches
             ));
       check(chains.received == expect_load.records, $sformatf(
@@ -1168,6 +1175,72 @@ package tb_fuse_pkg;
     endtask
 
     // ------------------------------------------------------------------------
+    // Header words with three or four bit errors
+    // ------------------------------------------------------------------------
+
+    // One header of a random image takes three or four flipped bits in both
+    // copies, or in one copy only. The load must match the reference, read
+    // no word twice, and either restore every record of the clean image or
+    // apply nothing and flag. A header damaged in one copy only must be
+    // restored from the other.
+    task test_header_errors(int runs);
+      image_builder image;
+      rec_t         records     [$];
+      int           headers     [$];
+      ref_load      expect_load;
+      ref_load      clean_load;
+      int           at;
+      int           target;
+      int           copies;
+      int           restored;
+      int           flagged;
+      begin_test("header_three_four_bit_errors");
+      restored = 0;
+      flagged  = 0;
+      for (int run = 0; run < runs; run++) begin
+        image = new();
+        headers.delete();
+        at = 0;
+        while (at < HALF - 1) begin
+          int size;
+          size = $urandom_range(1, HALF > 8 ? 5 : 2);
+          if (at + size >= HALF) break;
+          random_records(2 * size - $urandom_range(1), records);
+          headers.push_back(at);
+          at = image.add(records, at);
+          if ($urandom_range(3) == 0) break;
+        end
+        image.install();
+        clean_load = new();
+        clean_load.from_model();
+        target = headers[$urandom_range(headers.size() - 1)];
+        // 0 and 1: both copies, 2: copy A only, 3: copy B only
+        copies = run % 4;
+        if (copies != 3) flip_bits(target, $urandom_range(3, 4));
+        if (copies != 2) flip_bits(HALF + target, $urandom_range(3, 4));
+        state.reads = 0;
+        load_and_check($sformatf("header errors %0d", run), expect_load);
+        check(state.reads <= WORDS, $sformatf(
+              "header errors %0d: %0d words read, array %0d", run, state.reads, WORDS));
+        if (vif.load_fail) begin
+          flagged++;
+          check(chains.received == 0, $sformatf(
+                "header errors %0d: records applied with the flag", run));
+        end else begin
+          restored++;
+          check(spare_mismatches(clean_load) == 0, $sformatf(
+                "header errors %0d: no flag, but the spares differ from the clean image", run));
+        end
+        if (copies >= 2) begin
+          check(!vif.load_fail, $sformatf("header errors %0d: one damaged copy not restored", run));
+        end
+      end
+      $display("INFO header errors: %0d runs, %0d restored, %0d flagged", runs, restored, flagged);
+      check(flagged > 0 && restored > 0, "header errors never flagged or never restored");
+      end_test();
+    endtask
+
+    // ------------------------------------------------------------------------
     // Power-up bound
     // ------------------------------------------------------------------------
 
@@ -1227,6 +1300,7 @@ package tb_fuse_pkg;
       test_reset_during_load();
       test_registers();
       test_random(40);
+      test_header_errors(80);
       if (CFG.fuse_bits == 4096) test_powerup_bound();
       else $display("INFO powerup_bound runs in the large build only");
     endtask

@@ -54,7 +54,8 @@ The table lists the units and their modules.
    * - Repair register chain
      - ``sw_repair_chain``
    * - Fuse controller
-     - ``sw_fuse_ctrl``, ``sw_fuse_regs``, ``sw_fuse_collect``,
+     - ``sw_fuse_ctrl``, ``sw_fuse_load``, ``sw_fuse_program``,
+       ``sw_fuse_send``, ``sw_fuse_regs``, ``sw_fuse_collect``,
        ``sw_secded_enc``, ``sw_secded_dec``
    * - Top level and trees
      - ``sw_psn``, ``sw_tree_fanout``, ``sw_tree_merge``

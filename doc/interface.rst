@@ -2573,26 +2573,39 @@ data words with no header in front of them.
 The load starts by itself when ``rst_n`` is released, and again when
 software writes LOAD to CTRL. It scans copy A from word 0 to word H - 1,
 expecting a header at each word that is not part of an insertion already
-taken. The rules are these:
+taken or skipped (a header position). A word is uncorrectable or decodes as
+in section 19.1. A skippable word is one whose decoded data has TYPE 0 and
+bits 54:40 zero, which covers a blank word and every data word. A valid
+header at word i has TYPE 1, MARKER 0xA5, reserved bits zero and a COUNT of
+1 to H - 1 - i. The rules at header position i are these:
 
 1. Word i of copy A is read. Where it is uncorrectable, word i of copy B is
-   read in its place. Where both are uncorrectable, the load fails.
-2. A blank word or a data word is skipped, and the scan goes on at word i + 1.
-   This skips the words that an interrupted run left behind.
-3. A header word whose marker, reserved bits and COUNT are valid starts the
-   first pass. Each data word is taken from copy A, or from copy B where
-   copy A's word is uncorrectable. The load fails where both are
-   uncorrectable.
-4. When the CRC of the words taken matches the header, the insertion is
-   accepted and the scan goes on after its last data word.
-5. A header that is not valid, or a CRC that does not match, starts a retry
-   with copy B preferred. The header is copy B's word i, or copy A's where
-   copy B's is uncorrectable. Where that header is blank, the run that wrote
-   the insertion never reached copy B's header, so the insertion is skipped
-   and the scan goes on at word i + 1. Otherwise the header must be valid,
-   and the data words are taken from copy B, or from copy A where copy B's
-   word is uncorrectable. The insertion is accepted when its CRC matches,
-   and the load fails otherwise.
+   read and stands for the position. Where both are uncorrectable, the load
+   fails.
+2. A skippable word is passed over, and the scan goes on at word i + 1. This
+   skips the words that an interrupted run left behind.
+3. Where copy A's word is readable and not skippable, word i of copy B is
+   read as well, so the position has a header word from each copy.
+4. Where neither header word is valid, the position is passed over when
+   copy B's word is blank, because the run that wrote it never reached copy
+   B's header. The load fails otherwise.
+5. Otherwise the data words i + 1 onward are taken in at most two passes.
+   The first pass uses the valid header with the smaller COUNT, copy A's
+   where the two are equal, and takes each word from copy A, or from copy B
+   where copy A's is uncorrectable. The second pass uses the other valid
+   header, or the same one where only one is valid, and takes each word from
+   copy B, or from copy A where copy B's is uncorrectable. The load fails
+   where both copies of a word are uncorrectable.
+6. The insertion is accepted by the first pass whose CRC matches the CRC
+   field of the header that the pass uses, and the scan goes on after its
+   last data word.
+7. Where both passes miss, the insertion is skipped when copy B's header word
+   is blank and every word of the first pass is skippable, and the scan goes
+   on after the words of the pass. The load fails otherwise.
+
+The second pass reuses the words of the first pass that came from copy B,
+and takes copy A's word from the first pass where copy B's is
+uncorrectable, so no word of the array is read twice in a load.
 
 A failed load applies no record at all. It sets ``load_done`` and
 ``load_fail`` together and raises the LOAD_FAIL interrupt. After a complete
@@ -2601,11 +2614,33 @@ the same spare overrides an earlier one. ``load_done`` rises once the last
 record has had ``mems_per_group + 2`` cycles to reach its repair register.
 Both outputs clear when a new load starts.
 
-The controller reads a word of copy B only where copy A's word is
-uncorrectable or a retry needs it, and reads no word of one copy twice while
-an insertion is taken. Corrected and uncorrectable words are counted per copy
-in the ERRORS register, the accepted insertions, records and retries in
-LOAD_INFO.
+Corrected and uncorrectable words are counted per copy in the ERRORS
+register, and the accepted insertions, records and fallbacks in LOAD_INFO. An
+insertion accepted with copy B's header in the first pass, or by the second
+pass, is a fallback and sets FALLBACK in STATUS.
+
+Every load keeps the following rules, whatever the errors in the array, and
+they can be checked at the ports alone:
+
+- A record is applied only by a load that ends with ``load_fail`` clear, and
+  only as part of an insertion whose data words match the CRC field of the
+  header that gave their COUNT.
+- Every read is at a fuse address below ``fuse_bits / 64``, and no word is
+  read twice, so a load reads at most ``fuse_bits / 64`` words (64 in the
+  large build, 16 in the small build).
+- Take an image of complete insertions in which each header word has at most
+  four bit errors in each copy and every data word is correctable in at
+  least one copy. The load then either applies every record of the image
+  with ``load_fail`` clear, or applies none with ``load_fail`` set. Where
+  only one copy of each header word has errors, the load applies every
+  record. Where copy A's header word of an accepted insertion has two to
+  four bit errors, FALLBACK is set.
+
+The last rule holds because a header word with two to four bit errors is
+either uncorrectable or decodes with one to four data bits changed. It then
+keeps TYPE 1 or one of the four ones of its MARKER, so it is never
+skippable, and its COUNT, CRC or fixed fields differ from the intact header.
+A wrong header passes the CRC check only by a CRC-32C collision.
 
 19.3 Programming
 ----------------
@@ -2769,7 +2804,8 @@ and a refused start completes with PSLVERR. The registers are listed below.
      - STATUS
      - RO
      - [0] BUSY, [1] LOAD_DONE, [2] LOAD_FAIL, [3] PROGRAM_DONE,
-       [4] PROGRAM_FAIL, [5] FULL, [6] IMAGE_VALID, [15:8] first free word
+       [4] PROGRAM_FAIL, [5] FULL, [6] IMAGE_VALID, [7] FALLBACK (LOAD_INFO
+       [23:16] is not zero), [15:8] first free word
    * - 0x008
      - IRQ_STATUS
      - W1C
@@ -2789,7 +2825,7 @@ and a refused start completes with PSLVERR. The registers are listed below.
      - LOAD_INFO
      - RO
      - [7:0] insertions accepted, [15:8] records broadcast, [23:16]
-       insertions accepted on retry, [31:24] words read
+       insertions accepted as a fallback, [31:24] words read
    * - 0x018
      - PROGRAM_INFO
      - RO
@@ -2821,9 +2857,10 @@ The target is that, in the large build, power-up repair finishes within
 read costs L + 3 cycles, because the next request is issued three cycles after
 ``rvalid``. The broadcast needs about four cycles per data word with the
 chains ready, and the drain ``mems_per_group + 2`` cycles. A full image with
-copy A readable is 32 reads, and with copy A uncorrectable at every word 64
-reads, so at L = 150 the worst case is about 64 x 153 + 4 x 31 + 34, or 9,950
-cycles.
+copy A readable is 33 reads (both header words and 31 data words), and with
+copy A uncorrectable at every word 64 reads. No load reads more than 64
+words (section 19.2), so at L = 150 the worst case is about
+64 x 153 + 4 x 31 + 34, or 9,950 cycles.
 
 The unit testbench measures the time from the release of ``rst_n`` to
 ``load_done`` in the large build at L = 150, with the chains ready on 70% of
@@ -2838,17 +2875,11 @@ come from the unit run ``fuse_large`` of ``make test`` with seed 1.
      - Reads
      - Cycles
    * - Full, copy A clean
-     - 32
-     - 5,104
+     - 33
+     - 5,266
    * - Full, copy A uncorrectable in every word
      - 64
-     - 10,032
-
-Two cases read more than 64 words. A retry whose copy B header gives a
-larger COUNT than copy A's reads the extra data words of copy A, and an
-insertion skipped after a retry has its data words read again as the scan
-goes on. Both need a header word with three or more bit errors, or a header
-cut short by power loss, so they are not part of the bound.
+     - 10,042
 
 19.7 Verification
 -----------------
@@ -2858,8 +2889,8 @@ both builds. It has its own encoder, decoder, CRC and loader written from
 sections 19.1 and 19.2, an eFuse model and a model of the chain side that
 records every broadcast record and streams the enabled spares on a collect,
 with random backpressure. After each load it compares every spare with the
-reference loader, the flag, and the ERRORS, LOAD_INFO and first free word
-registers. The eFuse model keeps its bits across resets, can fail chosen
+reference loader, the flag, and the ERRORS, LOAD_INFO, FALLBACK and first
+free word registers. The eFuse model keeps its bits across resets, can fail chosen
 bits to blow, invert chosen bits on every read, and stop a burn after a given
 number of bits and ask the testbench for a reset.
 
@@ -2873,7 +2904,7 @@ The cases are listed in the table.
    * - Clean image of two insertions
      - All records applied
    * - Single-bit errors in both copies, in different words
-     - Corrected from copy A, copy B not read
+     - Corrected from copy A, no data word of copy B read
    * - Double errors in copy A
      - Copy B's words used
    * - Double error in the same word of both copies
@@ -2881,8 +2912,10 @@ The cases are listed in the table.
    * - Blank image
      - H words read, nothing applied, no flag
    * - Three-bit miscorrection in a data word and in a header, header in
-       copy A only, miscorrection in both copies
-     - Retry with copy B accepted, half-written insertion skipped, flag
+       copy A only, header and one data word in copy A only, miscorrection
+       in both copies
+     - Second pass from copy B accepted, half-written insertion taken from
+       copy B's data words, then skipped, flag
    * - Record for memory 0, spare row 0, address 0, then a second insertion
      - Both restored by later loads
    * - Second insertion merged with the first
@@ -2905,6 +2938,11 @@ The cases are listed in the table.
      - Raw readback, refusals, interrupts
    * - Random images with gaps, headless words and errors (40)
      - Matches the reference
+   * - Random images with three or four bit errors in one header word, in
+       both copies (40), copy A only (20) or copy B only (20)
+     - Matches the reference, at most 2H words read, every record of the
+       clean image or none with the flag, one damaged copy always restored,
+       FALLBACK set where copy A's header was damaged
    * - Power-up time (large build only)
      - Section 19.6
 
@@ -2913,11 +2951,13 @@ The cases are listed in the table.
 
 These limits are known and not covered by the design:
 
-- A header word of copy A with three or more bit errors that decodes as a
-  data word or a blank word is skipped, so its insertion is lost without a
-  flag. SEC-DED does not guarantee detection at that weight.
-- A header written to copy A only, whose data words in copy A fail the CRC,
-  is skipped even though copy B's data words may be complete.
+- A header word with five or more bit errors can decode as a skippable word,
+  so its insertion is lost without a flag. The rules of section 19.2 hold
+  for up to four bit errors in a header word.
+- A run cut while copy A's header was burned can leave a header whose
+  partial COUNT, after a miscorrection, reaches past the run's own data
+  words. Where a later run has appended its insertion within that reach, the
+  load fails although the later insertion is intact.
 - The power-up time of a full image has been measured against the chain model
   of the unit testbench only. At the top level, the test ``mem_smoke`` checks
   the bound of section 19.6 for a blank image only.

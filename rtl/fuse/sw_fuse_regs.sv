@@ -191,6 +191,7 @@ module sw_fuse_regs #(
       read_value[4]    = program_fail;
       read_value[5]    = full;
       read_value[6]    = image_valid;
+      read_value[7]    = |load_info[23:16];
       read_value[15:8] = next_free;
     end
     if (is_irq_status) read_value[IRQ_W-1:0] = irq_status;

@@ -45,6 +45,7 @@ package tb_fuse_pkg;
   localparam int ST_PROGRAM_FAIL = 4;
   localparam int ST_FULL = 5;
   localparam int ST_IMAGE_VALID = 6;
+  localparam int ST_FALLBACK = 7;
 
   typedef virtual fuse_if #(
       .GROUPS (GROUPS),
@@ -617,6 +618,9 @@ package tb_fuse_pkg;
         read_reg(R_STATUS, value);
         check(int'(value[15:8]) == expect_load.next_free, $sformatf(
               "%s: next free word %0d, reference %0d", what, value[15:8], expect_load.next_free));
+        check(value[ST_FALLBACK] == (expect_load.retries != 0), $sformatf(
+              "%s: FALLBACK %0b, reference %0d retries", what, value[ST_FALLBACK],
+              expect_load.retries));
       end
     endtask
 
@@ -1227,9 +1231,15 @@ package tb_fuse_pkg;
           check(chains.received == 0, $sformatf(
                 "header errors %0d: records applied with the flag", run));
         end else begin
+          logic [31:0] status;
           restored++;
           check(spare_mismatches(clean_load) == 0, $sformatf(
                 "header errors %0d: no flag, but the spares differ from the clean image", run));
+          read_reg(R_STATUS, status);
+          if (copies != 3) begin
+            check(status[ST_FALLBACK], $sformatf(
+                  "header errors %0d: copy A's header damaged, FALLBACK clear", run));
+          end
         end
         if (copies >= 2) begin
           check(!vif.load_fail, $sformatf("header errors %0d: one damaged copy not restored", run));

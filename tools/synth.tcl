@@ -160,9 +160,14 @@ proc read_text {path} {
   return $text
 }
 
-# Worst setup slack per clock, from paths captured by that clock
+# Worst setup slack per clock, from paths captured by that clock. A unit
+# synthesized as its own top can lack tck.
 set clock_slack {}
 foreach clock {clk tck} {
+  if {[llength [get_clocks -quiet $clock]] == 0} {
+    lappend clock_slack $clock none
+    continue
+  }
   set path_file [file join $out paths_$clock.rpt]
   report_checks -to [get_clocks $clock] -format full > $path_file
   if {[regexp {(-?[0-9.]+)\s+slack} [read_text $path_file] -> slack]} {

@@ -71,7 +71,7 @@ SLANG             ?= slang
 VERILATOR_WAIVERS := lint/verilator.vlt
 SLANG_WAIVERS     := lint/slang.f
 
-.PHONY: help versions lint test elab synth coverage formal mutants model \
+.PHONY: help versions lint test elab synth synth-unit coverage formal mutants model \
         pnr efficiency campaign clean check-pdk check-tests run-selected FORCE
 
 help:
@@ -80,6 +80,7 @@ help:
 	@echo "  test        run dv/tests.list and dv/unit.list in the simulator"
 	@echo "  elab        check both builds for latches, loops and driver faults"
 	@echo "  synth       synthesize both builds at the slow corner"
+	@echo "  synth-unit  synthesize UNIT from UNIT_LIST alone at the slow corner"
 	@echo "  efficiency  run the efficiency test on the large build"
 	@echo "  campaign    run the bit-error campaign on the large build"
 	@echo "  model       run the Murphi models in dv/murphi"
@@ -403,6 +404,28 @@ synth-%: check-pdk FORCE
 	  --log $(BUILD)/synth/$*/synth.log --exit-code $$rc \
 	  --summary $(BUILD)/synth/$*/summary.rpt
 	@cat $(BUILD)/synth/$*/summary.rpt
+
+# ----------------------------------------------------------------------------
+# One unit
+# ----------------------------------------------------------------------------
+
+# Times one unit as its own top, for example
+# make synth-unit UNIT=sw_fuse_ctrl UNIT_LIST=rtl/fuse/sw_fuse.f
+UNIT_SDC := syn/sw_unit.sdc
+UNIT_DIR  = $(BUILD)/synth/unit_$(UNIT)
+
+synth-unit: check-pdk FORCE
+	@if [ -z "$(UNIT)" ] || [ ! -f "$(UNIT_LIST)" ]; then \
+	  echo "synth-unit: set UNIT to a module and UNIT_LIST to its file list" >&2; \
+	  exit 1; fi
+	@rm -rf $(UNIT_DIR) && mkdir -p $(UNIT_DIR)
+	$(call synth_run,$(UNIT_LIST),$(UNIT),$(UNIT_SDC),$(UNIT_DIR),$(UNIT_DIR)/record.json) \
+	  > $(UNIT_DIR)/synth.log 2>&1; \
+	rc=$$?; tail -n 20 $(UNIT_DIR)/synth.log; \
+	$(RUN_CHECK) --step synth --record $(UNIT_DIR)/record.json \
+	  --log $(UNIT_DIR)/synth.log --exit-code $$rc \
+	  --summary $(UNIT_DIR)/summary.rpt
+	@cat $(UNIT_DIR)/summary.rpt
 
 # ============================================================================
 # Later sign-off steps

@@ -99,6 +99,7 @@ behind each step, and their versions, are listed in `tools/README.rst`.
 | `make coverage`   | Line and branch coverage in Verilator, and cover points    | yes   |
 | `make formal`     | Bounded proofs of framer relock and slot bit accounting    | yes   |
 | `make synth`      | Full-size synthesis of both builds at the slow corner      | no    |
+| `make synth-unit` | Synthesis of one unit alone (`UNIT`, `UNIT_LIST`) at the slow corner | no |
 | `make pnr`        | Layout (not implemented)                                   | no    |
 
 Runs listed in `dv/known_failures.list` are reported apart and do not fail

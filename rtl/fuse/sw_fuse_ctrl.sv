@@ -74,8 +74,7 @@ module sw_fuse_ctrl #(
   // Fuse port
   // --------------------------------------------------------------------------
 
-  // Only one of the three users holds a request at a time, so the request
-  // fields are merged by OR.
+  // Only one of the three users holds a request at a time.
   logic                   load_read;
   logic [FUSE_ADDR_W-1:0] load_addr;
   logic                   program_read;
@@ -86,12 +85,21 @@ module sw_fuse_ctrl #(
   logic [FUSE_ADDR_W-1:0] image_addr;
 
   always_comb begin
-    fuse_req       = '0;
-    fuse_req.read  = load_read || program_read || image_read;
-    fuse_req.burn  = program_burn;
-    fuse_req.addr  = (load_read ? load_addr : '0) | (program_read || program_burn ? program_addr : '0) |
-        (image_read ? image_addr : '0);
-    fuse_req.wdata = program_burn ? program_wdata : '0;
+    fuse_req = '0;
+    if (load_read) begin
+      fuse_req.read = 1'b1;
+      fuse_req.addr = load_addr;
+    end
+    if (program_read || program_burn) begin
+      fuse_req.read  = program_read;
+      fuse_req.burn  = program_burn;
+      fuse_req.addr  = program_addr;
+      fuse_req.wdata = program_wdata;
+    end
+    if (image_read) begin
+      fuse_req.read = 1'b1;
+      fuse_req.addr = image_addr;
+    end
   end
 
   // --------------------------------------------------------------------------
@@ -160,7 +168,22 @@ module sw_fuse_ctrl #(
   logic [BUF_ADDR_W-1:0] program_rd_addr;
   logic                  send_rd_en;
   logic [BUF_ADDR_W-1:0] send_rd_addr;
+  logic                  buf_wr_en;
+  logic [BUF_ADDR_W-1:0] buf_wr_addr;
+  logic [    DATA_W-1:0] buf_wr_data;
+  logic                  buf_rd_en;
+  logic [BUF_ADDR_W-1:0] buf_rd_addr;
   logic [    DATA_W-1:0] buf_rd_data;
+
+  always_comb begin
+    buf_wr_en   = load_wr_en || program_wr_en;
+    buf_wr_addr = load_wr_en ? load_wr_addr : program_wr_addr;
+    buf_wr_data = load_wr_en ? load_wr_data : program_wr_data;
+    buf_rd_en   = load_rd_en || program_rd_en || send_rd_en;
+    buf_rd_addr = send_rd_addr;
+    if (load_rd_en) buf_rd_addr = load_rd_addr;
+    if (program_rd_en) buf_rd_addr = program_rd_addr;
+  end
 
   // The read data follows one cycle after the read enable.
   sw_ram_1r1w #(
@@ -168,12 +191,11 @@ module sw_fuse_ctrl #(
       .DEPTH(HALF)
   ) u_buffer (
       .clk    (clk),
-      .wr_en  (load_wr_en || program_wr_en),
-      .wr_addr(load_wr_en ? load_wr_addr : program_wr_addr),
-      .wr_data(load_wr_en ? load_wr_data : program_wr_data),
-      .rd_en  (load_rd_en || program_rd_en || send_rd_en),
-      .rd_addr((load_rd_en ? load_rd_addr : '0) | (program_rd_en ? program_rd_addr : '0) |
-               (send_rd_en ? send_rd_addr : '0)),
+      .wr_en  (buf_wr_en),
+      .wr_addr(buf_wr_addr),
+      .wr_data(buf_wr_data),
+      .rd_en  (buf_rd_en),
+      .rd_addr(buf_rd_addr),
       .rd_data(buf_rd_data)
   );
 
@@ -181,22 +203,22 @@ module sw_fuse_ctrl #(
   // Load
   // --------------------------------------------------------------------------
 
-  logic                 load_clear;
-  logic                 load_send;
-  logic [INDEX_W-1:0]   load_limit;
-  logic                 append_done;
-  logic [INDEX_W-1:0]   append_next;
-  logic [INDEX_W-1:0]   next_free;
-  logic                 load_event_done;
-  logic                 load_event_fail;
-  logic [COUNT_W-1:0]   corrected_a;
-  logic [COUNT_W-1:0]   corrected_b;
-  logic [COUNT_W-1:0]   uncorrectable_a;
-  logic [COUNT_W-1:0]   uncorrectable_b;
-  logic [COUNT_W-1:0]   insertions;
-  logic [COUNT_W-1:0]   retries;
-  logic [COUNT_W-1:0]   words_read;
-  logic                 send_done;
+  logic               load_clear;
+  logic               load_send;
+  logic [INDEX_W-1:0] load_limit;
+  logic               append_done;
+  logic [INDEX_W-1:0] append_next;
+  logic [INDEX_W-1:0] next_free;
+  logic               load_event_done;
+  logic               load_event_fail;
+  logic [COUNT_W-1:0] corrected_a;
+  logic [COUNT_W-1:0] corrected_b;
+  logic [COUNT_W-1:0] uncorrectable_a;
+  logic [COUNT_W-1:0] uncorrectable_b;
+  logic [COUNT_W-1:0] insertions;
+  logic [COUNT_W-1:0] retries;
+  logic [COUNT_W-1:0] words_read;
+  logic               send_done;
 
   sw_fuse_load #(
       .CFG(CFG)
@@ -243,22 +265,22 @@ module sw_fuse_ctrl #(
   // Program
   // --------------------------------------------------------------------------
 
-  logic                  collect_active;
-  logic                  collect_flush;
-  logic                  pair_valid;
-  logic [  RECORD_W-1:0] pair_second;
-  logic [  RECORD_W-1:0] pair_first;
-  logic                  collect_idle;
-  logic                  mark_start;
-  logic [   INDEX_W-1:0] mark_limit;
-  logic                  program_done;
-  logic                  program_fail;
-  logic                  full;
-  logic                  program_event_done;
-  logic                  program_event_fail;
-  logic                  program_event_full;
-  logic [   INDEX_W-1:0] program_start_word;
-  logic [   COUNT_W-1:0] verify_corrected;
+  logic                collect_active;
+  logic                collect_flush;
+  logic                pair_valid;
+  logic [RECORD_W-1:0] pair_second;
+  logic [RECORD_W-1:0] pair_first;
+  logic                collect_idle;
+  logic                mark_start;
+  logic [ INDEX_W-1:0] mark_limit;
+  logic                program_done;
+  logic                program_fail;
+  logic                full;
+  logic                program_event_done;
+  logic                program_event_fail;
+  logic                program_event_full;
+  logic [ INDEX_W-1:0] program_start_word;
+  logic [ COUNT_W-1:0] verify_corrected;
 
   sw_fuse_program #(
       .CFG(CFG)
@@ -401,34 +423,30 @@ module sw_fuse_ctrl #(
       .cfg_req_t(cfg_req_t),
       .cfg_rsp_t(cfg_rsp_t)
   ) u_regs (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg_req      (cfg_req),
-      .cfg_rsp      (cfg_rsp),
-      .load_start   (load_start),
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_req(cfg_req),
+      .cfg_rsp(cfg_rsp),
+      .load_start(load_start),
       .program_start(program_start),
-      .image_start  (image_start),
-      .image_index  (image_index),
-      .busy         (busy),
-      .load_done    (load_done),
-      .load_fail    (load_fail),
-      .program_done (program_done),
-      .program_fail (program_fail),
-      .full         (full),
-      .image_valid  (image_valid),
-      .next_free    (8'(next_free)),
-      .error_counts ({uncorrectable_b, uncorrectable_a, corrected_b, corrected_a}),
-      .load_info    ({words_read, retries, records, insertions}),
-      .program_info ({8'(program_start_word), verify_corrected, new_records, collected}),
-      .image_word   (image_word),
-      .events       ({
-        program_event_full,
-        program_event_fail,
-        program_event_done,
-        load_event_fail,
-        load_event_done
+      .image_start(image_start),
+      .image_index(image_index),
+      .busy(busy),
+      .load_done(load_done),
+      .load_fail(load_fail),
+      .program_done(program_done),
+      .program_fail(program_fail),
+      .full(full),
+      .image_valid(image_valid),
+      .next_free(8'(next_free)),
+      .error_counts({uncorrectable_b, uncorrectable_a, corrected_b, corrected_a}),
+      .load_info({words_read, retries, records, insertions}),
+      .program_info({8'(program_start_word), verify_corrected, new_records, collected}),
+      .image_word(image_word),
+      .events({
+        program_event_full, program_event_fail, program_event_done, load_event_fail, load_event_done
       }),
-      .irq          (irq)
+      .irq(irq)
   );
 
   // --------------------------------------------------------------------------
@@ -437,11 +455,13 @@ module sw_fuse_ctrl #(
 
 `ifndef SYNTHESIS
   a_one_user :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({load_read, program_read || program_burn, image_read}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {load_read, program_read || program_burn, image_read}
+  ));
   a_one_operation :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({load_busy, program_busy, image_busy}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {load_busy, program_busy, image_busy}
+  ));
   a_request_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
       (fuse_req.read || fuse_req.burn) && !fuse_rsp.ready |=>
@@ -454,8 +474,9 @@ module sw_fuse_ctrl #(
   a_one_buffer_writer :
   assert property (@(posedge clk) disable iff (!rst_n) !(load_wr_en && program_wr_en));
   a_one_buffer_reader :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({load_rd_en, program_rd_en, send_rd_en}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {load_rd_en, program_rd_en, send_rd_en}
+  ));
   a_nothing_on_fail :
   assert property (@(posedge clk) disable iff (!rst_n) load_fail |-> !(|rec_valid));
 `endif

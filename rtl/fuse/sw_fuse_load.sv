@@ -102,15 +102,15 @@ module sw_fuse_load #(
   // --------------------------------------------------------------------------
 
   state_e                     state;
-  logic   [    INDEX_W-1:0]   scan_index;
-  logic   [    INDEX_W-1:0]   word_count;
-  logic   [    INDEX_W-1:0]   word_total;
-  logic   [    INDEX_W-1:0]   count_first;
-  logic   [    INDEX_W-1:0]   commit_ptr;
+  logic   [      INDEX_W-1:0] scan_index;
+  logic   [      INDEX_W-1:0] word_count;
+  logic   [      INDEX_W-1:0] word_total;
+  logic   [      INDEX_W-1:0] count_first;
+  logic   [      INDEX_W-1:0] commit_ptr;
   logic                       read_from_b;
   logic                       retry;
   logic                       buf_fresh;
-  logic   [       HALF-1:0]   used_b;
+  logic   [         HALF-1:0] used_b;
   logic                       odd_seen;
 
   logic                       valid_a;
@@ -118,16 +118,16 @@ module sw_fuse_load #(
   logic                       blank_b;
   logic   [COUNT_FIELD_W-1:0] count_a;
   logic   [COUNT_FIELD_W-1:0] count_b;
-  logic   [           31:0]   crc_a;
-  logic   [           31:0]   crc_b;
+  logic   [             31:0] crc_a;
+  logic   [             31:0] crc_b;
   logic                       first_from_b;
-  logic   [    INDEX_W-1:0]   second_total;
-  logic   [           31:0]   second_crc;
+  logic   [      INDEX_W-1:0] second_total;
+  logic   [             31:0] second_crc;
 
-  logic   [           31:0]   crc;
-  logic   [           31:0]   crc_expected;
+  logic   [             31:0] crc;
+  logic   [             31:0] crc_expected;
   logic                       crc_pending;
-  logic   [     DATA_W-1:0]   crc_data;
+  logic   [       DATA_W-1:0] crc_data;
 
   assign busy       = state != L_IDLE;
   assign clear      = state == L_START;

@@ -96,17 +96,17 @@ module sw_fuse_program #(
   // Registers
   // --------------------------------------------------------------------------
 
-  state_e                 state;
-  logic   [INDEX_W-1:0]   program_words;
-  logic   [INDEX_W-1:0]   capacity;
-  logic   [INDEX_W-1:0]   word_count;
-  logic                   overflow;
-  logic   [        1:0]   collect_wait;
-  logic                   burn_copy_b;
-  logic                   burn_header;
-  logic                   good_a;
-  logic                   buf_fresh;
-  logic   [       31:0]   crc;
+  state_e               state;
+  logic   [INDEX_W-1:0] program_words;
+  logic   [INDEX_W-1:0] capacity;
+  logic   [INDEX_W-1:0] word_count;
+  logic                 overflow;
+  logic   [        1:0] collect_wait;
+  logic                 burn_copy_b;
+  logic                 burn_header;
+  logic                 good_a;
+  logic                 buf_fresh;
+  logic   [       31:0] crc;
 
   assign busy           = state != P_IDLE;
   assign collect_active = state == P_COLLECT;
@@ -117,13 +117,14 @@ module sw_fuse_program #(
   // Word under programming
   // --------------------------------------------------------------------------
 
-  header_t             new_header;
-  data_word_t          pair_word;
-  logic   [DATA_W-1:0] burn_data;
-  logic   [      63:0] burn_word;
-  logic   [INDEX_W-1:0] verify_index;
-  logic   [      31:0] crc_low;
-  logic   [      31:0] crc_next;
+  header_t                  new_header;
+  data_word_t               pair_word;
+  logic       [ DATA_W-1:0] burn_data;
+  logic       [       63:0] burn_word;
+  logic       [INDEX_W-1:0] verify_index;
+  logic       [INDEX_W-1:0] space_left;
+  logic       [       31:0] crc_low;
+  logic       [       31:0] crc_next;
 
   assign new_header = '{
           header: 1'b1,
@@ -134,8 +135,8 @@ module sw_fuse_program #(
       };
   assign pair_word = '{header: 1'b0, reserved: '0, second: pair_second, first: pair_first};
   assign burn_data = burn_header ? DATA_W'(new_header) : buf_rd_data;
-  assign verify_index = burn_header ? program_start_word :
-      program_start_word + word_count + 1'b1;
+  assign verify_index = burn_header ? program_start_word : program_start_word + word_count + 1'b1;
+  assign space_left = (next_free < INDEX_W'(HALF)) ? INDEX_W'(HALF) - next_free - 1'b1 : '0;
 
   sw_secded_enc u_encoder (
       .data(burn_data),
@@ -177,9 +178,9 @@ module sw_fuse_program #(
     if (program_words == capacity) begin
       overflow <= 1'b1;
     end else begin
-      buf_wr_en   <= 1'b1;
-      buf_wr_addr <= BUF_ADDR_W'(program_words);
-      buf_wr_data <= DATA_W'(pair_word);
+      buf_wr_en     <= 1'b1;
+      buf_wr_addr   <= BUF_ADDR_W'(program_words);
+      buf_wr_data   <= DATA_W'(pair_word);
       program_words <= program_words + 1'b1;
     end
   endtask
@@ -258,8 +259,7 @@ module sw_fuse_program #(
             full             <= 1'b0;
             burn_copy_b      <= 1'b0;
             burn_header      <= 1'b0;
-            capacity         <= (next_free < INDEX_W'(HALF)) ?
-                INDEX_W'(HALF) - next_free - 1'b1 : '0;
+            capacity         <= space_left;
           end
         end
 
@@ -302,8 +302,8 @@ module sw_fuse_program #(
 
         P_BURN_ISSUE: begin
           if (buf_fresh || burn_header) begin
-            state     <= P_BURN_WAIT;
-            req_burn  <= 1'b1;
+            state <= P_BURN_WAIT;
+            req_burn <= 1'b1;
             req_wdata <= burn_word;
             req_addr  <= burn_copy_b ? FUSE_ADDR_W'(HALF + 32'(verify_index)) :
                 FUSE_ADDR_W'(verify_index);
@@ -391,8 +391,7 @@ module sw_fuse_program #(
   a_burn_in_program :
   assert property (@(posedge clk) disable iff (!rst_n) req_burn |-> state == P_BURN_WAIT);
   a_burn_in_array :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      req_burn |-> 32'(req_addr) < FUSE_WORDS);
+  assert property (@(posedge clk) disable iff (!rst_n) req_burn |-> 32'(req_addr) < FUSE_WORDS);
   a_words_fit :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == P_BURN_FETCH |-> program_start_word + program_words < INDEX_W'(HALF));

@@ -15,24 +15,24 @@ module sw_fuse_send #(
     localparam int unsigned RECORD_W = 20,
     localparam int unsigned COUNT_W = 8
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    clear,
-    input  logic                    start,
-    input  logic                    mark_only,
-    input  logic [     INDEX_W-1:0] limit,
-    output logic                    done,
-    output logic                    buf_rd_en,
-    output logic [  BUF_ADDR_W-1:0] buf_rd_addr,
-    input  logic [  2*RECORD_W-1:0] buf_records,
-    output logic [      GROUPS-1:0] rec_valid,
-    input  logic [      GROUPS-1:0] rec_ready,
-    output logic [     LOCAL_W-1:0] rec_mem,
-    output logic [             1:0] rec_elem,
-    output logic [      ADDR_W-1:0] rec_addr,
-    output logic                    held_set,
-    output logic [MEM_IDX_W+1:0]    held_index,
-    output logic [     COUNT_W-1:0] records
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  clear,
+    input  logic                  start,
+    input  logic                  mark_only,
+    input  logic [   INDEX_W-1:0] limit,
+    output logic                  done,
+    output logic                  buf_rd_en,
+    output logic [BUF_ADDR_W-1:0] buf_rd_addr,
+    input  logic [2*RECORD_W-1:0] buf_records,
+    output logic [    GROUPS-1:0] rec_valid,
+    input  logic [    GROUPS-1:0] rec_ready,
+    output logic [   LOCAL_W-1:0] rec_mem,
+    output logic [           1:0] rec_elem,
+    output logic [    ADDR_W-1:0] rec_addr,
+    output logic                  held_set,
+    output logic [ MEM_IDX_W+1:0] held_index,
+    output logic [   COUNT_W-1:0] records
 );
 
   localparam int unsigned DRAIN = CFG.mems_per_group + 2;
@@ -53,22 +53,22 @@ module sw_fuse_send #(
     T_DRAIN
   } state_e;
 
-  state_e                 state;
-  logic                   marking;
-  logic   [INDEX_W-1:0]   send_index;
-  logic   [DRAIN_W-1:0]   drain_count;
-  logic                   buf_fresh;
-  logic                   rec_out_valid;
-  logic   [        7:0]   rec_out_mem;
+  state_e                state;
+  logic                  marking;
+  logic    [INDEX_W-1:0] send_index;
+  logic    [DRAIN_W-1:0] drain_count;
+  logic                  buf_fresh;
+  logic                  rec_out_valid;
+  logic    [        7:0] rec_out_mem;
 
   // --------------------------------------------------------------------------
   // Record views
   // --------------------------------------------------------------------------
 
-  record_t send_record;
-  logic    send_ok;
-  logic    rec_accept;
-  logic    step;
+  record_t               send_record;
+  logic                  send_ok;
+  logic                  rec_accept;
+  logic                  step;
 
   assign send_record = (state == T_FIRST) ? record_t'(buf_records[RECORD_W-1:0]) :
       record_t'(buf_records[2*RECORD_W-1:RECORD_W]);

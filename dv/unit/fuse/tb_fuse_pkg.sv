@@ -302,9 +302,9 @@ package tb_fuse_pkg;
       index      = 0;
       foreach (seen[i]) seen[i] = 0;
       while (index < HALF && !fail) begin
-        valid_a = 0;
-        valid_b = 0;
-        blank_b = 0;
+        valid_a  = 0;
+        valid_b  = 0;
+        blank_b  = 0;
         header_a = 0;
         header_b = 0;
         if (fetch(0, index, word) == WORD_BAD) begin
@@ -618,9 +618,10 @@ package tb_fuse_pkg;
         read_reg(R_STATUS, value);
         check(int'(value[15:8]) == expect_load.next_free, $sformatf(
               "%s: next free word %0d, reference %0d", what, value[15:8], expect_load.next_free));
-        check(value[ST_FALLBACK] == (expect_load.retries != 0), $sformatf(
-              "%s: FALLBACK %0b, reference %0d retries", what, value[ST_FALLBACK],
-              expect_load.retries));
+        check(
+            value[ST_FALLBACK] == (expect_load.retries != 0), $sformatf(
+            "%s: FALLBACK %0b, reference %0d retries", what, value[ST_FALLBACK], expect_load.retries
+            ));
       end
     endtask
 
@@ -1217,7 +1218,7 @@ package tb_fuse_pkg;
         image.install();
         clean_load = new();
         clean_load.from_model();
-        target = headers[$urandom_range(headers.size() - 1)];
+        target = headers[$urandom_range(headers.size()-1)];
         // 0 and 1: both copies, 2: copy A only, 3: copy B only
         copies = run % 4;
         if (copies != 3) flip_bits(target, $urandom_range(3, 4));

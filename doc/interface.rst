@@ -2629,12 +2629,12 @@ they can be checked at the ports alone:
   read twice, so a load reads at most ``fuse_bits / 64`` words (64 in the
   large build, 16 in the small build).
 - Take an image of complete insertions in which each header word has at most
-  four bit errors in each copy and every data word is correctable in at
-  least one copy. The load then either applies every record of the image
-  with ``load_fail`` clear, or applies none with ``load_fail`` set. Where
-  only one copy of each header word has errors, the load applies every
-  record. Where copy A's header word of an accepted insertion has two to
-  four bit errors, FALLBACK is set.
+  four bit errors in each copy, and each data word at most two in each copy
+  and at most one in one of them. The load then either applies every record
+  of the image with ``load_fail`` clear, or applies none with ``load_fail``
+  set. Where only one copy of each header word has errors, the load applies
+  every record. Where copy A's header word of an accepted insertion has two
+  to four bit errors, FALLBACK is set.
 
 The last rule holds because a header word with two to four bit errors is
 either uncorrectable or decodes with one to four data bits changed. It then
@@ -2876,10 +2876,10 @@ come from the unit run ``fuse_large`` of ``make test`` with seed 1.
      - Cycles
    * - Full, copy A clean
      - 33
-     - 5,266
+     - 5,267
    * - Full, copy A uncorrectable in every word
      - 64
-     - 10,042
+     - 10,036
 
 19.7 Verification
 -----------------

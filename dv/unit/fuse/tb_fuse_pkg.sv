@@ -1184,7 +1184,8 @@ package tb_fuse_pkg;
     // ------------------------------------------------------------------------
 
     // One header of a random image takes three or four flipped bits in both
-    // copies, or in one copy only. The load must match the reference, read
+    // copies, or in one copy only, and some data words take errors that
+    // leave them readable in one copy. The load must match the reference, read
     // no word twice, and either restore every record of the clean image or
     // apply nothing and flag. A header damaged in one copy only must be
     // restored from the other.
@@ -1192,6 +1193,7 @@ package tb_fuse_pkg;
       image_builder image;
       rec_t         records     [$];
       int           headers     [$];
+      int           data_words  [$];
       ref_load      expect_load;
       ref_load      clean_load;
       int           at;
@@ -1205,6 +1207,7 @@ package tb_fuse_pkg;
       for (int run = 0; run < runs; run++) begin
         image = new();
         headers.delete();
+        data_words.delete();
         at = 0;
         while (at < HALF - 1) begin
           int size;
@@ -1212,6 +1215,7 @@ package tb_fuse_pkg;
           if (at + size >= HALF) break;
           random_records(2 * size - $urandom_range(1), records);
           headers.push_back(at);
+          for (int k = at + 1; k <= at + size; k++) data_words.push_back(k);
           at = image.add(records, at);
           if ($urandom_range(3) == 0) break;
         end
@@ -1223,6 +1227,15 @@ package tb_fuse_pkg;
         copies = run % 4;
         if (copies != 3) flip_bits(target, $urandom_range(3, 4));
         if (copies != 2) flip_bits(HALF + target, $urandom_range(3, 4));
+        // Data word errors that are never miscorrected, readable in one copy
+        foreach (data_words[k]) begin
+          if ($urandom_range(3) == 0) begin
+            int worse;
+            worse = $urandom_range(1);
+            flip_bits(worse * HALF + data_words[k], $urandom_range(1, 2));
+            flip_bits((1 - worse) * HALF + data_words[k], $urandom_range(1));
+          end
+        end
         state.reads = 0;
         load_and_check($sformatf("header errors %0d", run), expect_load);
         check(state.reads <= WORDS, $sformatf(

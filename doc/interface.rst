@@ -2939,7 +2939,8 @@ The cases are listed in the table.
    * - Random images with gaps, headless words and errors (40)
      - Matches the reference
    * - Random images with three or four bit errors in one header word, in
-       both copies (40), copy A only (20) or copy B only (20)
+       both copies (40), copy A only (20) or copy B only (20), and data
+       words within the bound of section 19.2
      - Matches the reference, at most 2H words read, every record of the
        clean image or none with the flag, one damaged copy always restored,
        FALLBACK set where copy A's header was damaged

@@ -45,6 +45,7 @@ package tb_fuse_pkg;
   localparam int ST_PROGRAM_FAIL = 4;
   localparam int ST_FULL = 5;
   localparam int ST_IMAGE_VALID = 6;
+  localparam int ST_FALLBACK = 7;
 
   typedef virtual fuse_if #(
       .GROUPS (GROUPS),
@@ -148,6 +149,11 @@ package tb_fuse_pkg;
       return {1'b1, 8'hA5, 6'(count), 9'h0, crc_value};
     endfunction
 
+    // Blank, or a data word with clear reserved bits
+    static function bit skippable(logic [55:0] word);
+      return !word[55] && word[54:40] == 0;
+    endfunction
+
     static function bit header_ok(logic [55:0] word, int index);
       return word[55] && word[54:47] == 8'hA5 && word[40:32] == 0 && word[46:41] != 0 &&
           index + int'(word[46:41]) < HALF;
@@ -221,7 +227,7 @@ package tb_fuse_pkg;
     logic [63:0] view       [WORDS];
     bit          seen       [WORDS];
 
-    // A word is counted once for each insertion attempt that reads it.
+    // Every word is read at most once in a load, so it is counted once.
     function word_state_e fetch(int copy, int index, output logic [55:0] data);
       word_state_e result;
       result = fuse_code::decode(view[copy*HALF+index], data);
@@ -230,6 +236,7 @@ package tb_fuse_pkg;
         words_read++;
         if (result == WORD_CORRECTED) corrected[copy]++;
         if (result == WORD_BAD) bad[copy]++;
+        if (copy == 0 && view[index] != 0 && index + 1 > next_free) next_free = index + 1;
       end
       return result;
     endfunction
@@ -261,12 +268,28 @@ package tb_fuse_pkg;
       end
     endfunction
 
+    function void accept(ref logic [55:0] words[$], input int index, input bit fallback);
+      commit(words);
+      insertions++;
+      if (fallback) retries++;
+      if (index + 1 + words.size() > next_free) next_free = index + 1 + words.size();
+    endfunction
+
+    // Scan of section 19.2: a blank word or a clean data word at a header
+    // position is skipped, anything else is checked against both copies.
     function void run();
       int          index;
-      logic [55:0] header;
+      logic [55:0] word;
+      logic [55:0] header_a;
       logic [55:0] header_b;
+      logic [55:0] first;
+      logic [55:0] second;
       logic [55:0] words    [$];
-      bit          from_b;
+      bit          valid_a;
+      bit          valid_b;
+      bit          blank_b;
+      bit          b_first;
+      bit          odd;
       applied.delete();
       fail       = 0;
       insertions = 0;
@@ -277,50 +300,64 @@ package tb_fuse_pkg;
       bad        = '{0, 0};
       next_free  = 0;
       index      = 0;
+      foreach (seen[i]) seen[i] = 0;
       while (index < HALF && !fail) begin
-        foreach (seen[i]) seen[i] = 0;
-        if (view[index] != 0) next_free = index + 1;
-        from_b = 0;
-        if (fetch(0, index, header) == WORD_BAD) begin
-          from_b = 1;
-          if (fetch(1, index, header) == WORD_BAD) begin
+        valid_a  = 0;
+        valid_b  = 0;
+        blank_b  = 0;
+        header_a = 0;
+        header_b = 0;
+        if (fetch(0, index, word) == WORD_BAD) begin
+          if (fetch(1, index, word) == WORD_BAD) begin
             fail = 1;
             break;
           end
-        end
-        if (!header[55]) begin
-          index++;
-          continue;
-        end
-        if (fuse_code::header_ok(header, index)) begin
-          if (pass(0, index, int'(header[46:41]), header[31:0], words)) begin
-            commit(words);
-            insertions++;
-            index += 1 + int'(header[46:41]);
-            if (index > next_free) next_free = index;
+          if (fuse_code::skippable(word)) begin
+            index++;
             continue;
           end
-          if (fail) break;
+          header_b = word;
+          valid_b  = fuse_code::header_ok(word, index);
+        end else begin
+          if (fuse_code::skippable(word)) begin
+            index++;
+            continue;
+          end
+          header_a = word;
+          valid_a  = fuse_code::header_ok(word, index);
+          valid_b  = fetch(1, index, header_b) != WORD_BAD && fuse_code::header_ok(header_b, index);
+          blank_b  = view[HALF+index] == 0;
         end
-        header_b = header;
-        if (!from_b && fetch(1, index, header_b) == WORD_BAD) header_b = header;
-        if (header_b == 0) begin
-          index++;
+        if (!valid_a && !valid_b) begin
+          if (blank_b) begin
+            index++;
+            continue;
+          end
+          fail = 1;
+          break;
+        end
+        b_first = !valid_a || (valid_b && header_b[46:41] < header_a[46:41]);
+        first   = b_first ? header_b : header_a;
+        second  = (valid_a && valid_b) ? (b_first ? header_a : header_b) : first;
+        if (pass(0, index, int'(first[46:41]), first[31:0], words)) begin
+          accept(words, index, b_first);
+          index += 1 + int'(first[46:41]);
           continue;
         end
-        if (!fuse_code::header_ok(header_b, index)) begin
-          fail = 1;
-          break;
+        if (fail) break;
+        odd = 0;
+        foreach (words[k]) if (!fuse_code::skippable(words[k])) odd = 1;
+        if (pass(1, index, int'(second[46:41]), second[31:0], words)) begin
+          accept(words, index, 1);
+          index += 1 + int'(second[46:41]);
+          continue;
         end
-        if (!pass(1, index, int'(header_b[46:41]), header_b[31:0], words)) begin
-          fail = 1;
-          break;
+        if (fail) break;
+        if (blank_b && !odd) begin
+          index += 1 + int'(second[46:41]);
+          continue;
         end
-        commit(words);
-        insertions++;
-        retries++;
-        index += 1 + int'(header_b[46:41]);
-        if (index > next_free) next_free = index;
+        fail = 1;
       end
       if (fail) applied.delete();
       foreach (applied[k]) if (applied[k].mem < MEMS) records++;
@@ -515,14 +552,11 @@ package tb_fuse_pkg;
       check(0, "controller stayed busy");
     endtask
 
-    // Compare the chains with the reference load of the current array
-    task check_load(ref_load expect_load, string what);
-      logic [31:0] value;
-      bit          want_en    [SPARES];
-      int          want_addr  [SPARES];
-      int          mismatches;
-      check(vif.load_fail == expect_load.fail, $sformatf(
-            "%s: load_fail %0b, reference %0b", what, vif.load_fail, expect_load.fail));
+    // Spares of the chains that differ from a reference load
+    function int spare_mismatches(ref_load expect_load);
+      bit want_en   [SPARES];
+      int want_addr [SPARES];
+      int mismatches;
       foreach (want_en[i]) begin
         want_en[i]   = 0;
         want_addr[i] = 0;
@@ -540,6 +574,16 @@ package tb_fuse_pkg;
         if (want_en[i] != chains.enabled[i] || (want_en[i] && want_addr[i] != chains.address[i]))
           mismatches++;
       end
+      return mismatches;
+    endfunction
+
+    // Compare the chains with the reference load of the current array
+    task check_load(ref_load expect_load, string what);
+      logic [31:0] value;
+      int          mismatches;
+      check(vif.load_fail == expect_load.fail, $sformatf(
+            "%s: load_fail %0b, reference %0b", what, vif.load_fail, expect_load.fail));
+      mismatches = spare_mismatches(expect_load);
       check(mismatches == 0, $sformatf("%s: %0d spares differ from the reference", what, mismatches
             ));
       check(chains.received == expect_load.records, $sformatf(
@@ -574,6 +618,10 @@ package tb_fuse_pkg;
         read_reg(R_STATUS, value);
         check(int'(value[15:8]) == expect_load.next_free, $sformatf(
               "%s: next free word %0d, reference %0d", what, value[15:8], expect_load.next_free));
+        check(
+            value[ST_FALLBACK] == (expect_load.retries != 0), $sformatf(
+            "%s: FALLBACK %0b, reference %0d retries", what, value[ST_FALLBACK], expect_load.retries
+            ));
       end
     endtask
 
@@ -755,6 +803,13 @@ package tb_fuse_pkg;
         partial.install();
         miscorrect(at + 1);
         load_and_check("header in copy A only", expect_load);
+        check(!expect_load.fail && expect_load.insertions == 2 && expect_load.retries == 1,
+              "reference did not take the half-written insertion from copy B");
+        // Copy B's data word missing as well: the insertion is skipped
+        partial.raw[HALF+at+1] = '0;
+        partial.install();
+        flip_bits(at + 1, 2);
+        load_and_check("header and data in copy A only", expect_load);
         check(!expect_load.fail && expect_load.insertions == 1 && expect_load.retries == 0,
               "reference did not skip the half-written insertion");
       end
@@ -1125,6 +1180,91 @@ package tb_fuse_pkg;
     endtask
 
     // ------------------------------------------------------------------------
+    // Header words with three or four bit errors
+    // ------------------------------------------------------------------------
+
+    // One header of a random image takes three or four flipped bits in both
+    // copies, or in one copy only, and some data words take errors that
+    // leave them readable in one copy. The load must match the reference, read
+    // no word twice, and either restore every record of the clean image or
+    // apply nothing and flag. A header damaged in one copy only must be
+    // restored from the other.
+    task test_header_errors(int runs);
+      image_builder image;
+      rec_t         records     [$];
+      int           headers     [$];
+      int           data_words  [$];
+      ref_load      expect_load;
+      ref_load      clean_load;
+      int           at;
+      int           target;
+      int           copies;
+      int           restored;
+      int           flagged;
+      begin_test("header_three_four_bit_errors");
+      restored = 0;
+      flagged  = 0;
+      for (int run = 0; run < runs; run++) begin
+        image = new();
+        headers.delete();
+        data_words.delete();
+        at = 0;
+        while (at < HALF - 1) begin
+          int size;
+          size = $urandom_range(1, HALF > 8 ? 5 : 2);
+          if (at + size >= HALF) break;
+          random_records(2 * size - $urandom_range(1), records);
+          headers.push_back(at);
+          for (int k = at + 1; k <= at + size; k++) data_words.push_back(k);
+          at = image.add(records, at);
+          if ($urandom_range(3) == 0) break;
+        end
+        image.install();
+        clean_load = new();
+        clean_load.from_model();
+        target = headers[$urandom_range(headers.size()-1)];
+        // 0 and 1: both copies, 2: copy A only, 3: copy B only
+        copies = run % 4;
+        if (copies != 3) flip_bits(target, $urandom_range(3, 4));
+        if (copies != 2) flip_bits(HALF + target, $urandom_range(3, 4));
+        // Data word errors that are never miscorrected, readable in one copy
+        foreach (data_words[k]) begin
+          if ($urandom_range(3) == 0) begin
+            int worse;
+            worse = $urandom_range(1);
+            flip_bits(worse * HALF + data_words[k], $urandom_range(1, 2));
+            flip_bits((1 - worse) * HALF + data_words[k], $urandom_range(1));
+          end
+        end
+        state.reads = 0;
+        load_and_check($sformatf("header errors %0d", run), expect_load);
+        check(state.reads <= WORDS, $sformatf(
+              "header errors %0d: %0d words read, array %0d", run, state.reads, WORDS));
+        if (vif.load_fail) begin
+          flagged++;
+          check(chains.received == 0, $sformatf(
+                "header errors %0d: records applied with the flag", run));
+        end else begin
+          logic [31:0] status;
+          restored++;
+          check(spare_mismatches(clean_load) == 0, $sformatf(
+                "header errors %0d: no flag, but the spares differ from the clean image", run));
+          read_reg(R_STATUS, status);
+          if (copies != 3) begin
+            check(status[ST_FALLBACK], $sformatf(
+                  "header errors %0d: copy A's header damaged, FALLBACK clear", run));
+          end
+        end
+        if (copies >= 2) begin
+          check(!vif.load_fail, $sformatf("header errors %0d: one damaged copy not restored", run));
+        end
+      end
+      $display("INFO header errors: %0d runs, %0d restored, %0d flagged", runs, restored, flagged);
+      check(flagged > 0 && restored > 0, "header errors never flagged or never restored");
+      end_test();
+    endtask
+
+    // ------------------------------------------------------------------------
     // Power-up bound
     // ------------------------------------------------------------------------
 
@@ -1184,6 +1324,7 @@ package tb_fuse_pkg;
       test_reset_during_load();
       test_registers();
       test_random(40);
+      test_header_errors(80);
       if (CFG.fuse_bits == 4096) test_powerup_bound();
       else $display("INFO powerup_bound runs in the large build only");
     endtask

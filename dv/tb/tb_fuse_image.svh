@@ -85,8 +85,9 @@ class tb_fuse_code;
     return {1'b1, MARKER, 6'(count), 9'b0, checksum};
   endfunction
 
-  static function bit is_header(bit [55:0] data);
-    return data[55];
+  // TYPE 0 and bits 54:40 clear, as in a blank word or a data word
+  static function bit skippable(bit [55:0] data);
+    return !data[55] && data[54:40] == '0;
   endfunction
 
   static function int count_of(bit [55:0] data);
@@ -114,11 +115,13 @@ class tb_fuse_image;
   bit fail;
   tb_fuse_record_t applied[$];
   int insertions;
-  int retries;
+  int fallbacks;
   int reads;
   int corrected[2];
   int uncorrectable[2];
   int read_map[];
+  bit [55:0] read_data[int];
+  tb_word_state_e read_state[int];
 
   function new();
     half = FUSE_WORDS / 2;
@@ -170,44 +173,52 @@ class tb_fuse_image;
   // Reference load
   // --------------------------------------------------------------------------
 
-  // One read of word index of copy, counted once per insertion
-  function tb_word_state_e take(int copy, int index, output bit [55:0] data, ref bit seen[int]);
-    tb_word_state_e state;
+  // Word index of copy, read from the array once per load
+  function tb_word_state_e take(int copy, int index, output bit [55:0] data);
     int address = copy * half + index;
-    state = tb_fuse_code::decode(raw[address], data);
-    if (!seen.exists(address)) begin
-      seen[address] = 1;
+    if (!read_state.exists(address)) begin
+      bit [55:0] decoded;
+      read_state[address] = tb_fuse_code::decode(raw[address], decoded);
+      read_data[address] = decoded;
       reads++;
       read_map[address]++;
-      if (state == WORD_CORRECTED) corrected[copy]++;
-      if (state == WORD_UNCORRECTABLE) uncorrectable[copy]++;
+      if (read_state[address] == WORD_CORRECTED) corrected[copy]++;
+      if (read_state[address] == WORD_UNCORRECTABLE) uncorrectable[copy]++;
     end
-    return state;
+    data = read_data[address];
+    return read_state[address];
   endfunction
 
-  // Word index from the preferred copy, or the other where it is uncorrectable
-  function bit take_either(int prefer, int index, output bit [55:0] data, ref bit seen[int]);
-    if (take(prefer, index, data, seen) != WORD_UNCORRECTABLE) return 1;
-    return take(1 - prefer, index, data, seen) != WORD_UNCORRECTABLE;
-  endfunction
-
-  function bit take_data(int prefer, int header_index, int count, ref bit seen[int],
-                         ref tb_fuse_record_t records[$], output bit crc_ok,
-                         input bit [31:0] expected);
+  // Data words behind the header at index, each from the preferred copy or
+  // from the other where it is uncorrectable
+  function bit take_pass(int prefer, int header_index, bit [55:0] header,
+                         output tb_fuse_record_t records[$], output bit crc_ok,
+                         output bit all_skippable);
     bit [55:0] words[$];
     records.delete();
-    for (int j = header_index + 1; j <= header_index + count; j++) begin
+    crc_ok = 0;
+    all_skippable = 1;
+    for (int j = header_index + 1; j <= header_index + tb_fuse_code::count_of(header); j++) begin
       bit [55:0] data;
-      if (!take_either(prefer, j, data, seen)) return 0;
+      if (take(prefer, j, data) == WORD_UNCORRECTABLE &&
+          take(1 - prefer, j, data) == WORD_UNCORRECTABLE)
+        return 0;
       words.push_back(data);
+      if (!tb_fuse_code::skippable(data)) all_skippable = 0;
       for (int slot = 0; slot < 2; slot++) begin
         bit [19:0] record = data[20*slot+:20];
         if (record[19]) records.push_back('{int'(record[18:11]), int'(record[10:9]),
                                             int'(record[8:0])});
       end
     end
-    crc_ok = tb_fuse_code::crc(words) == expected;
+    crc_ok = tb_fuse_code::crc(words) == header[31:0];
     return 1;
+  endfunction
+
+  function void accept(tb_fuse_record_t records[$], bit fallback);
+    insertions++;
+    if (fallback) fallbacks++;
+    foreach (records[r]) applied.push_back(records[r]);
   endfunction
 
   function void load();
@@ -215,62 +226,96 @@ class tb_fuse_image;
     fail = 0;
     applied.delete();
     insertions = 0;
-    retries = 0;
+    fallbacks = 0;
     reads = 0;
     corrected = '{0, 0};
     uncorrectable = '{0, 0};
     foreach (read_map[a]) read_map[a] = 0;
+    read_data.delete();
+    read_state.delete();
 
     while (i < half) begin
-      bit seen[int];
-      bit [55:0] word;
-      bit [55:0] retry_header;
+      bit [55:0] word_a;
+      bit [55:0] word_b;
+      tb_word_state_e state_b;
+      bit valid_a;
+      bit valid_b;
+      bit blank_b;
+      int first_copy;
+      bit [55:0] first_header;
+      bit [55:0] second_header;
       tb_fuse_record_t records[$];
-      bit crc_ok = 0;
+      bit crc_ok;
+      bit all_skippable;
+      bit second_skippable;
 
-      // Scan for a header
-      if (!take_either(0, i, word, seen)) begin
-        fail = 1;
-        break;
-      end
-      if (word == '0 || !tb_fuse_code::is_header(word)) begin
-        i++;
-        continue;
-      end
-
-      // First pass, copy A preferred
-      if (tb_fuse_code::header_valid(word, i, half)) begin
-        if (!take_data(0, i, tb_fuse_code::count_of(word), seen, records, crc_ok, word[31:0])) begin
+      // Header words of the position
+      if (take(0, i, word_a) == WORD_UNCORRECTABLE) begin
+        state_b = take(1, i, word_b);
+        if (state_b == WORD_UNCORRECTABLE) begin
           fail = 1;
           break;
         end
-        if (crc_ok) begin
-          insertions++;
-          foreach (records[r]) applied.push_back(records[r]);
-          i += 1 + tb_fuse_code::count_of(word);
+        if (tb_fuse_code::skippable(word_b)) begin
+          i++;
           continue;
         end
+        valid_a = 0;
+      end else begin
+        if (tb_fuse_code::skippable(word_a)) begin
+          i++;
+          continue;
+        end
+        state_b = take(1, i, word_b);
+        valid_a = tb_fuse_code::header_valid(word_a, i, half);
+      end
+      valid_b = state_b != WORD_UNCORRECTABLE && tb_fuse_code::header_valid(word_b, i, half);
+      blank_b = state_b != WORD_UNCORRECTABLE && word_b == '0;
+      if (!valid_a && !valid_b) begin
+        if (blank_b) begin
+          i++;
+          continue;
+        end
+        fail = 1;
+        break;
       end
 
-      // Retry, copy B preferred
-      if (!take_either(1, i, retry_header, seen)) begin
+      // Smaller COUNT first, copy A on a tie
+      first_copy = (valid_a && (!valid_b ||
+                    tb_fuse_code::count_of(word_a) <= tb_fuse_code::count_of(word_b))) ? 0 : 1;
+      first_header = (first_copy == 0) ? word_a : word_b;
+      second_header = (valid_a && valid_b) ? ((first_copy == 0) ? word_b : word_a) :
+          first_header;
+
+      // First pass, copy A preferred
+      if (!take_pass(0, i, first_header, records, crc_ok, all_skippable)) begin
         fail = 1;
         break;
       end
-      if (retry_header == '0) begin
-        i++;
+      if (crc_ok) begin
+        accept(records, first_copy == 1);
+        i += 1 + tb_fuse_code::count_of(first_header);
         continue;
       end
-      if (!tb_fuse_code::header_valid(retry_header, i, half) ||
-          !take_data(1, i, tb_fuse_code::count_of(retry_header), seen, records, crc_ok,
-                     retry_header[31:0]) || !crc_ok) begin
+
+      // Second pass, copy B preferred
+      if (!take_pass(1, i, second_header, records, crc_ok, second_skippable)) begin
         fail = 1;
         break;
       end
-      insertions++;
-      retries++;
-      foreach (records[r]) applied.push_back(records[r]);
-      i += 1 + tb_fuse_code::count_of(retry_header);
+      if (crc_ok) begin
+        accept(records, 1);
+        i += 1 + tb_fuse_code::count_of(second_header);
+        continue;
+      end
+
+      // Both missed
+      if (blank_b && all_skippable) begin
+        i += 1 + tb_fuse_code::count_of(first_header);
+        continue;
+      end
+      fail = 1;
+      break;
     end
     if (fail) applied.delete();
   endfunction

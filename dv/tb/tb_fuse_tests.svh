@@ -185,6 +185,17 @@ class tb_fuse_tests extends tb_mem_tests;
     end
   endfunction
 
+  // Holds for every load, good or failed
+  function void check_read_once(string what);
+    foreach (die.word_reads[a])
+      if (die.word_reads[a] > 1)
+        log.error($sformatf("%s: copy %s word %0d read %0d times in one load", what,
+                            (a < HALF) ? "A" : "B", a % HALF, die.word_reads[a]));
+    if (die.reads > FUSE_WORDS)
+      log.error($sformatf("%s: %0d words read from a %0d-word array", what, die.reads,
+                          FUSE_WORDS));
+  endfunction
+
   function bit [7:0] sat(int value);
     return (value > 255) ? 8'd255 : 8'(value);
   endfunction
@@ -192,9 +203,11 @@ class tb_fuse_tests extends tb_mem_tests;
   // Ports, flags, status and counters after a load of the die
   task automatic check_load(string what, output tb_fuse_image reference);
     bit [31:0] status;
+    bit [31:0] info;
     reference = snapshot();
     reference.load();
     check_ports_against(reference, what);
+    check_read_once(what);
     if (env.vif.repair_done !== 1'b1) log.error($sformatf("%s: repair_done low", what));
     if (env.vif.repair_fail !== reference.fail)
       log.error($sformatf(
@@ -204,11 +217,17 @@ class tb_fuse_tests extends tb_mem_tests;
                 reference.fail ? "fails" : "passes"
                 ));
     env.apb.read(fuse_reg(FUSE_STATUS), status);
+    env.apb.read(fuse_reg(FUSE_LOAD_INFO), info);
     if (status[0] || !status[1] || status[2] !== reference.fail || status[3] || status[4] ||
         status[5])
       log.error($sformatf("%s: fuse STATUS 0x%08h, LOAD_FAIL expected %0b", what, status,
                           reference.fail));
+    if (status[7] != (info[23:16] != 0))
+      log.error($sformatf("%s: FALLBACK %0b with LOAD_INFO 0x%08h", what, status[7], info));
     if (reference.fail) return;
+    if (status[7] != (reference.fallbacks != 0))
+      log.error($sformatf("%s: FALLBACK %0b, the reference accepts %0d fallbacks", what,
+                          status[7], reference.fallbacks));
     if (status[15:8] != 8'(reference.first_free))
       log.error($sformatf("%s: first free word %0d, expected %0d", what, status[15:8],
                           reference.first_free));
@@ -221,7 +240,7 @@ class tb_fuse_tests extends tb_mem_tests;
                   }, $sformatf("%s: ERRORS", what));
     env.apb.check(fuse_reg(FUSE_LOAD_INFO), {
                   sat(reference.reads),
-                  sat(reference.retries),
+                  sat(reference.fallbacks),
                   sat(reference.applied.size()),
                   sat(reference.insertions)
                   }, $sformatf("%s: LOAD_INFO", what));
@@ -357,9 +376,20 @@ class tb_fuse_tests extends tb_mem_tests;
 
     env.apb.write(fuse_reg(FUSE_CTRL), CTRL_PROGRAM);
     wait_fuse_idle(PROGRAM_LIMIT, status);
-    if (!status[3] || status[4] || status[5] || status[15:8] != 8'(expected.first_free))
-      log.error($sformatf("%s: fuse STATUS 0x%08h after PROGRAM, expected done at first free %0d",
-                          what, status, expected.first_free));
+    if (!status[3] || status[4] || status[5] || status[15:8] != 8'(expected.first_free)) begin
+      bit [31:0] later = status;
+      longint seen = env.cycle;
+      while (later[15:8] != 8'(expected.first_free) && env.cycle - seen < 200)
+        env.apb.read(fuse_reg(FUSE_STATUS), later);
+      log.error($sformatf(
+                "%s: fuse STATUS 0x%08h after PROGRAM, expected done at first free %0d (0x%08h %0d cycles later)",
+                what,
+                status,
+                expected.first_free,
+                later,
+                env.cycle - seen
+                ));
+    end
     env.apb.read(fuse_reg(FUSE_PROGRAM_INFO), info);
     if (info != {8'(header_word), 8'd0, 8'(fresh.size()), 8'(collected.size())})
       log.error($sformatf(
@@ -506,6 +536,10 @@ class tb_fuse_tests extends tb_mem_tests;
     check_load("clean image", reference);
     if (reference.applied.size() != groups[0].size() + groups[1].size())
       log.error("clean image: the reference applied a different record count");
+    if (die.reads != HALF + groups.size())
+      log.error($sformatf("clean image: %0d words read, expected copy A and %0d header words of copy B",
+                          die.reads, groups.size()));
+    if (reference.fallbacks != 0) log.error("clean image: the reference takes a fallback");
     check_fuse_irq(5'b00001, 5'b11111, "clean image");
 
     // Software load gives the same result
@@ -566,8 +600,17 @@ class tb_fuse_tests extends tb_mem_tests;
     if (reference.fail || reference.applied.size() != groups[0].size() + groups[1].size())
       log.error($sformatf("%s: the reference loses records", what));
     if (weight == 1) begin
+      bit header_at[int];
+      int at = 0;
+      foreach (groups[g]) begin
+        header_at[at] = 1;
+        at += 1 + tb_fuse_image::words_for(groups[g].size());
+      end
       for (int i = 0; i < HALF; i++)
-        if (die.word_reads[HALF+i] != 0) log.error($sformatf("%s: copy B word %0d read", what, i));
+        if (die.word_reads[HALF+i] != int'(header_at.exists(i)))
+          log.error($sformatf("%s: copy B word %0d read %0d times, expected %0d", what, i,
+                              die.word_reads[HALF+i], header_at.exists(i)));
+      if (reference.fallbacks != 0) log.error($sformatf("%s: the reference takes a fallback", what));
     end else begin
       foreach (hit_a[k])
         if (die.word_reads[HALF+hit_a[k]] != 1)
@@ -801,7 +844,7 @@ class tb_fuse_tests extends tb_mem_tests;
     if (reference.applied.size() != 3 || reference.corrected[0] != 1)
       log.error("weak header bit: the reference does not correct the header");
 
-    // Copy A's first data word stays blank, so the load retries with copy B
+    // Copy A's first data word stays blank, so the load falls back to copy B
     power_down();
     burn_image(blank);
     die.dud[1] = '1;
@@ -811,8 +854,8 @@ class tb_fuse_tests extends tb_mem_tests;
       log.error("blank data word in copy A: the run failed with copy B intact");
     power_cycle();
     check_load("blank data word in copy A", reference);
-    if (reference.applied.size() != 3 || reference.retries != 1)
-      log.error("blank data word in copy A: the reference does not take copy B on retry");
+    if (reference.applied.size() != 3 || reference.fallbacks != 1)
+      log.error("blank data word in copy A: the reference does not fall back to copy B");
 
     // The same word lost in both copies gives PROGRAM_FAIL and no header
     power_down();
@@ -968,13 +1011,20 @@ class tb_fuse_tests extends tb_mem_tests;
   // Three- and four-bit errors in header words
   // --------------------------------------------------------------------------
 
-  // The load may skip or fail, but must never apply a record that a good
-  // header does not cover, nor lose an insertion without a flag.
+  // Header damage per trial: copy A only, copy B only, both copies, or one
+  // copy chosen per header
+  typedef enum int {
+    NOISE_A,
+    NOISE_B,
+    NOISE_BOTH,
+    NOISE_EITHER
+  } noise_mode_e;
+
   task automatic fuse_header_noise();
     int trials = (HALF > 8) ? 24 : 32;
-    int lost = 0;
     int flagged = 0;
-    int reference_lost = 0;
+    int fallback_loads = 0;
+    int whole = 0;
 
     for (int t = 0; t < trials; t++) begin
       tb_fuse_image image;
@@ -984,12 +1034,14 @@ class tb_fuse_tests extends tb_mem_tests;
       bit used[int];
       int headers[$];
       int header_of[int];
+      bit damaged_a[int];
       int present[];
       int records = 0;
       int at = 0;
-      int target;
-      int mode = rng.range(0, 2);
-      bit missing = 0;
+      int complete = 0;
+      int forced;
+      noise_mode_e mode = noise_mode_e'(t % 4);
+      bit [31:0] status;
       string what;
 
       image = random_image(3, (HALF > 8) ? 6 : 3, used, groups);
@@ -1000,18 +1052,35 @@ class tb_fuse_tests extends tb_mem_tests;
           header_of[spare_key(groups[g][r].memory, groups[g][r].spare)] = g;
         at += 1 + tb_fuse_image::words_for(groups[g].size());
       end
-      target = headers[rng.range(0, headers.size() - 1)];
-      if (mode != 1) image.raw[target] ^= random_bits(rng.range(3, 4));
-      if (mode != 0) image.raw[HALF+target] ^= random_bits(rng.range(3, 4));
-      what = $sformatf("noise trial %0d, header word %0d, copy %s", t, target,
-                       (mode == 0) ? "A" : (mode == 1) ? "B" : "A and B");
+
+      // Each header damaged with even odds, at least one
+      forced = rng.range(0, headers.size() - 1);
+      what = $sformatf("noise trial %0d, %s, headers", t, mode.name());
+      foreach (headers[h]) begin
+        bit hit_a;
+        bit hit_b;
+        if (h != forced && rng.range(0, 1) == 0) continue;
+        case (mode)
+          NOISE_A: hit_a = 1;
+          NOISE_B: hit_a = 0;
+          NOISE_BOTH: hit_a = 1;
+          default: hit_a = rng.range(0, 1);
+        endcase
+        hit_b = (mode == NOISE_B || mode == NOISE_BOTH || (mode == NOISE_EITHER && !hit_a));
+        if (hit_a) image.raw[headers[h]] ^= random_bits(rng.range(3, 4));
+        if (hit_b) image.raw[HALF+headers[h]] ^= random_bits(rng.range(3, 4));
+        damaged_a[h] = hit_a;
+        what = $sformatf("%s %0d%s%s", what, headers[h], hit_a ? "A" : "", hit_b ? "B" : "");
+      end
 
       power_down();
       burn_image(image);
       die.set_latency(FAST_LATENCY);
       power_cycle();
-      reference = snapshot();
-      reference.load();
+
+      // The rules of the load as written
+      check_load(what, reference);
+      env.apb.read(fuse_reg(FUSE_STATUS), status);
 
       // Every enabled spare comes from a whole insertion
       enabled_spares(collected);
@@ -1035,34 +1104,46 @@ class tb_fuse_tests extends tb_mem_tests;
         if (present[g] != 0 && present[g] != groups[g].size())
           log.error($sformatf("%s: insertion %0d applied in part (%0d of %0d records)", what, g,
                               present[g], groups[g].size()));
-        if (present[g] == 0) missing = 1;
-      end
-      if (env.vif.repair_fail === 1'b1) flagged++;
-      if (env.vif.repair_fail === 1'b1 && collected.size() != 0)
-        log.error($sformatf("%s: records applied by a failed load", what));
-      if (missing && env.vif.repair_fail !== 1'b1) begin
-        lost++;
-        log.error($sformatf("%s: an insertion is lost without a flag (%s)", what,
-                            describe_header(image, target)));
+        if (present[g] == groups[g].size()) complete++;
       end
 
-      // The rules of the load as written
-      check_ports_against(reference, what);
-      if (env.vif.repair_fail !== reference.fail)
-        log.error($sformatf("%s: repair_fail %b, the reference load %s", what,
-                            env.vif.repair_fail, reference.fail ? "fails" : "passes"));
-      if (die.reads > FUSE_WORDS)
-        log.error($sformatf("%s: %0d words read from a %0d-word array", what, die.reads,
-                            FUSE_WORDS));
-      if (!reference.fail && reference.applied.size() != records) reference_lost++;
+      // Every record with the flag clear, or none with it set
+      if (env.vif.repair_fail === 1'b1) begin
+        flagged++;
+        if (collected.size() != 0)
+          log.error($sformatf("%s: %0d spares enabled by a failed load", what, collected.size()));
+      end else if (complete != groups.size()) begin
+        log.error($sformatf("%s: %0d of %0d insertions applied without a flag", what, complete,
+                            groups.size()));
+      end else begin
+        whole++;
+      end
+      if (mode != NOISE_BOTH && env.vif.repair_fail !== 1'b0)
+        log.error($sformatf("%s: load failed with one copy of each header intact", what));
+
+      // A damaged copy A header is accepted only as a fallback
+      if (status[7]) fallback_loads++;
+      if (env.vif.repair_fail === 1'b0 && damaged_a.size() != 0) begin
+        bit any_a = 0;
+        foreach (damaged_a[h]) any_a |= damaged_a[h];
+        if (any_a && !status[7])
+          log.error($sformatf("%s: copy A header damaged, FALLBACK clear (STATUS 0x%08h)", what,
+                              status));
+      end
+      if (env.vif.repair_fail === 1'b1 || complete != groups.size())
+        foreach (damaged_a[h])
+          log.note($sformatf("%s: word %0d %s", what, headers[h],
+                             describe_header(image, headers[h])));
     end
     log.note($sformatf(
-             "header noise: %0d trials, %0d flagged, %0d lost without a flag, %0d lost by the reference rules",
+             "header noise: %0d trials, %0d loaded whole, %0d flagged, %0d with FALLBACK",
              trials,
+             whole,
              flagged,
-             lost,
-             reference_lost
+             fallback_loads
              ));
+    if (whole == 0 || fallback_loads == 0)
+      log.error("header noise: the trials did not reach a whole load with a fallback");
   endtask
 
   // --------------------------------------------------------------------------
@@ -1102,6 +1183,9 @@ class tb_fuse_tests extends tb_mem_tests;
       die.set_latency(SLOW_LATENCY);
       fuse_power_up(LOAD_LIMIT, cycles);
       check_load(what, reference);
+      if (die.reads != ((pass == 0) ? HALF + 1 : FUSE_WORDS))
+        log.error($sformatf("%s: %0d words read, expected %0d", what, die.reads,
+                            (pass == 0) ? HALF + 1 : FUSE_WORDS));
       for (int m = 0; m < MEMS; m++) if (env.vif.repair[m] != '0) repaired++;
       log.note($sformatf("full image, %s: %0d cycles, %0d reads, %0d records, %0d memories repaired",
                          what, cycles, die.reads, records.size(), repaired));

@@ -49,6 +49,7 @@ class tb_fuse_tests extends tb_mem_tests;
       "fuse_weak_bits": fuse_weak_bits();
       "fuse_program_cut": fuse_program_cut();
       "fuse_merge": fuse_merge();
+      "fuse_program_again": fuse_program_again();
       "fuse_load_reset": fuse_load_reset();
       "fuse_header_noise": fuse_header_noise();
       "powerup": powerup();
@@ -964,6 +965,61 @@ class tb_fuse_tests extends tb_mem_tests;
       log.error("the held spare was written again with its new address");
     readback_tap(header_word, "TAP readback of the second header");
     readback_tap(HALF + header_word, "TAP readback of the second header");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Second run started as soon as the first clears BUSY
+  // --------------------------------------------------------------------------
+
+  task automatic fuse_program_again();
+    tb_fuse_image blank = new();
+    tb_fuse_image reference;
+    tb_fuse_record_t first[$];
+    tb_fuse_record_t second[$];
+    bit used[int];
+    bit held[int];
+    bit [31:0] status;
+    int header_word;
+    int waited = 0;
+
+    power_down();
+    burn_image(blank);
+    die.set_latency(FAST_LATENCY);
+    power_cycle();
+    check_load("blank die", reference);
+    held_from(reference, held);
+    random_records(3, used, first);
+    foreach (first[r]) repair_write(first[r]);
+    env.wait_cycles(SW_CFG.mems_per_group + 4);
+
+    // The second set is enabled once the first run burns, after its collect
+    env.apb.write(fuse_reg(FUSE_CTRL), CTRL_PROGRAM);
+    while (die.burns == 0 && waited < PROGRAM_LIMIT) begin
+      @(negedge env.vif.clk);
+      waited++;
+    end
+    if (die.burns == 0) log.error("first run: no burn started");
+    random_records(2, used, second);
+    foreach (second[r]) repair_write(second[r]);
+    wait_fuse_idle(PROGRAM_LIMIT, status);
+    if (!status[3] || status[4] || status[5])
+      log.error($sformatf("first run: fuse STATUS 0x%08h", status));
+    foreach (first[r]) held[spare_key(first[r].memory, first[r].spare)] = 1;
+
+    // No time passes between the idle STATUS read and the PROGRAM write
+    program_and_check(held, "second run", header_word);
+    if (header_word != 1 + tb_fuse_image::words_for(first.size()))
+      log.error($sformatf("second run: header at word %0d, expected %0d", header_word,
+                          1 + tb_fuse_image::words_for(first.size())));
+    if (die.problems.size() != 0)
+      log.error($sformatf("fuse array port: %0d problems, first: %s", die.problems.size(),
+                          die.problems[0]));
+
+    power_cycle();
+    check_load("both runs", reference);
+    if (reference.applied.size() != first.size() + second.size())
+      log.error($sformatf("both runs: the reference applies %0d of %0d records",
+                          reference.applied.size(), first.size() + second.size()));
   endtask
 
   // --------------------------------------------------------------------------

@@ -2850,7 +2850,10 @@ and a refused start completes with PSLVERR. The registers are listed below.
 
 The counters saturate at 255. They clear when a load or a run starts. LOAD,
 PROGRAM and a raw read all set BUSY, and BUSY is set from reset until the
-power-up load ends.
+power-up load ends. Every field that an operation changes, in STATUS and the
+other read-only registers, is final in the cycle in which BUSY clears, so the
+first read that shows BUSY clear also shows the result. The IRQ_STATUS bit
+that ends the operation is set one cycle later.
 
 19.6 Power-Up Time
 ------------------
@@ -2879,10 +2882,10 @@ come from the unit run ``fuse_large`` of ``make test`` with seed 1.
      - Cycles
    * - Full, copy A clean
      - 33
-     - 5,267
+     - 5,231
    * - Full, copy A uncorrectable in every word
      - 64
-     - 10,036
+     - 9,968
 
 19.7 Verification
 -----------------
@@ -2935,6 +2938,13 @@ The cases are listed in the table.
    * - Interrupted insertion (blank header word, headless data words) and
        a later run
      - The run appends after the headless words and both insertions load
+   * - Run after an insertion at words 0 to 1, STATUS and PROGRAM_INFO
+       sampled in the cycle in which BUSY clears
+     - First free word, PROGRAM_DONE and PROGRAM_INFO already final
+   * - Two runs before a load, spares enabled while the first run burns and
+       the second run started right after BUSY clears
+     - The second run writes only the spares the first did not hold, and
+       nothing past its insertion
    * - Reset during a load, six times
      - The final load matches the reference
    * - Registers

@@ -113,6 +113,12 @@ module sw_fuse_program #(
   assign collect_flush  = state == P_COLLECT_END;
   assign mark_limit     = program_words;
 
+  // The first free word moves on the edge that clears BUSY, so STATUS never
+  // shows a finished run with the old first free word. A run that wrote any
+  // data word moves it, even when it failed.
+  assign append_done = state == P_END && (burn_copy_b || burn_header);
+  assign append_next = program_start_word + program_words + 1'b1;
+
   // --------------------------------------------------------------------------
   // Word under programming
   // --------------------------------------------------------------------------
@@ -219,8 +225,6 @@ module sw_fuse_program #(
       buf_rd_addr        <= '0;
       mark_start         <= 1'b0;
       collect_start      <= 1'b0;
-      append_done        <= 1'b0;
-      append_next        <= '0;
       program_done       <= 1'b0;
       program_fail       <= 1'b0;
       full               <= 1'b0;
@@ -234,7 +238,6 @@ module sw_fuse_program #(
       buf_rd_en   <= 1'b0;
       mark_start    <= 1'b0;
       collect_start <= 1'b0;
-      append_done   <= 1'b0;
       event_done  <= 1'b0;
       event_fail  <= 1'b0;
       event_full  <= 1'b0;
@@ -370,10 +373,6 @@ module sw_fuse_program #(
           state        <= P_IDLE;
           program_done <= 1'b1;
           event_done   <= 1'b1;
-          if (burn_copy_b || burn_header) begin
-            append_done <= 1'b1;
-            append_next <= program_start_word + program_words + 1'b1;
-          end
         end
 
         default: state <= P_IDLE;

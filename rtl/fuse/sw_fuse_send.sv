@@ -55,6 +55,7 @@ module sw_fuse_send #(
 
   state_e                state;
   logic                  marking;
+  logic    [INDEX_W-1:0] send_limit;
   logic    [INDEX_W-1:0] send_index;
   logic    [DRAIN_W-1:0] drain_count;
   logic                  buf_fresh;
@@ -96,6 +97,7 @@ module sw_fuse_send #(
     if (!rst_n) begin
       state         <= T_IDLE;
       marking       <= 1'b0;
+      send_limit    <= '0;
       send_index    <= '0;
       drain_count   <= '0;
       buf_fresh     <= 1'b0;
@@ -117,15 +119,18 @@ module sw_fuse_send #(
 
       case (state)
         T_IDLE: begin
+          // The mark's limit is only driven with its start pulse, so both
+          // users' limits are taken here.
           if (start) begin
             state      <= T_FETCH;
             marking    <= mark_only;
+            send_limit <= limit;
             send_index <= '0;
           end
         end
 
         T_FETCH: begin
-          if (send_index == limit) begin
+          if (send_index == send_limit) begin
             if (marking) begin
               state <= T_IDLE;
               done  <= 1'b1;

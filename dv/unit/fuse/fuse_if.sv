@@ -29,6 +29,8 @@ interface fuse_if #(
   logic                                           load_fail;
   logic                                           irq;
   logic                                           cut;
+  logic                [       31:0]              status_now;
+  logic                [       31:0]              program_info_now;
   longint unsigned                                cycle;
 
 endinterface

@@ -71,6 +71,27 @@ module tb_fuse;
   );
 
   // --------------------------------------------------------------------------
+  // Register view in every cycle
+  // --------------------------------------------------------------------------
+
+  // A register read samples once every few cycles, so it can miss a field
+  // that lags BUSY by a cycle. These show what a read would return in each
+  // cycle.
+  always_comb begin
+    vif.status_now = '0;
+    vif.status_now[ST_BUSY]         = u_dut.u_regs.busy;
+    vif.status_now[ST_LOAD_DONE]    = u_dut.u_regs.load_done;
+    vif.status_now[ST_LOAD_FAIL]    = u_dut.u_regs.load_fail;
+    vif.status_now[ST_PROGRAM_DONE] = u_dut.u_regs.program_done;
+    vif.status_now[ST_PROGRAM_FAIL] = u_dut.u_regs.program_fail;
+    vif.status_now[ST_FULL]         = u_dut.u_regs.full;
+    vif.status_now[ST_IMAGE_VALID]  = u_dut.u_regs.image_valid;
+    vif.status_now[ST_FALLBACK]     = |u_dut.u_regs.load_info[23:16];
+    vif.status_now[15:8]            = u_dut.u_regs.next_free;
+    vif.program_info_now            = u_dut.u_regs.program_info;
+  end
+
+  // --------------------------------------------------------------------------
   // Cycle count and watchdog
   // --------------------------------------------------------------------------
 

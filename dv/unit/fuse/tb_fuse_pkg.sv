@@ -952,6 +952,139 @@ package tb_fuse_pkg;
       end_test();
     endtask
 
+    // STATUS and PROGRAM_INFO in the first cycle with BUSY clear after a start
+    task wait_busy_clear(int limit, output logic [31:0] status, output logic [31:0] info);
+      bit seen_busy;
+      seen_busy = 0;
+      status    = '0;
+      info      = '0;
+      for (int k = 0; k < limit; k++) begin
+        @(negedge vif.clk);
+        if (vif.status_now[ST_BUSY]) begin
+          seen_busy = 1;
+        end else if (seen_busy) begin
+          status = vif.status_now;
+          info   = vif.program_info_now;
+          return;
+        end
+      end
+      check(0, $sformatf("BUSY did not clear within %0d cycles", limit));
+    endtask
+
+    // Every field of a run is final in the cycle that clears BUSY, because
+    // software takes the run as complete once it reads BUSY clear.
+    task test_status_at_idle();
+      image_builder        image;
+      image_builder        planned;
+      rec_t                records     [$];
+      rec_t                base        [$];
+      rec_t                extra       [$];
+      ref_load             expect_load;
+      logic         [31:0] status;
+      logic         [31:0] info;
+      int                  header_word;
+      int                  first_free;
+      bit                  err;
+      begin_test("status_final_when_busy_clears");
+      random_records(5, records);
+      for (int k = 0; k < 2; k++) base.push_back(records[k]);
+      for (int k = 2; k < 5; k++) extra.push_back(records[k]);
+      image   = new();
+      planned = new();
+      void'(image.add(base, 0));
+      void'(planned.add(base, 0));
+      header_word = planned.next_free();
+      first_free  = planned.add(extra);
+      image.install();
+      load_and_check("one insertion", expect_load);
+      foreach (extra[k]) chains.enable(extra[k]);
+      write_reg(R_CTRL, 32'h2, err);
+      check(!err, "PROGRAM refused");
+      wait_busy_clear(200_000, status, info);
+      check(status[ST_PROGRAM_DONE] && !status[ST_PROGRAM_FAIL] && !status[ST_FULL],
+            $sformatf("STATUS 0x%08h as BUSY clears, PROGRAM_DONE alone expected", status));
+      check(int'(status[15:8]) == first_free, $sformatf(
+            "first free word %0d as BUSY clears, model %0d", status[15:8], first_free));
+      check(info == {8'(header_word), 8'd0, 8'(extra.size()), 8'(records.size())}, $sformatf(
+            "PROGRAM_INFO 0x%08h as BUSY clears, model header %0d, %0d new, %0d collected", info,
+            header_word, extra.size(), records.size()));
+      read_reg(R_STATUS, status);
+      check(int'(status[15:8]) == first_free, $sformatf(
+            "first free word %0d after the run, model %0d", status[15:8], first_free));
+      load_and_check("after the run", expect_load);
+      check(expect_load.insertions == 2 && expect_load.applied.size() == records.size() &&
+              expect_load.next_free == first_free,
+            "reference does not restore both insertions");
+      end_test();
+    endtask
+
+    // A second run before the next load writes only the spares enabled after
+    // the first run's collect. Those are enabled while the first run burns,
+    // and the second run starts in the cycle after BUSY clears.
+    task test_program_again();
+      image_builder        image;
+      image_builder        planned;
+      rec_t                records     [$];
+      rec_t                first       [$];
+      rec_t                second      [$];
+      ref_load             expect_load;
+      logic         [31:0] status;
+      logic         [31:0] info;
+      int                  header_second;
+      int                  first_free;
+      int                  burns;
+      int                  waited;
+      bit                  err;
+      bit                  blank;
+      begin_test("second_run_keeps_held_spares");
+      random_records(5, records);
+      for (int k = 0; k < 3; k++) first.push_back(records[k]);
+      for (int k = 3; k < 5; k++) second.push_back(records[k]);
+      planned = new();
+      header_second = planned.add(first);
+      first_free    = planned.add(second);
+      image = new();
+      image.install();
+      load_and_check("blank", expect_load);
+      foreach (first[k]) chains.enable(first[k]);
+      burns = state.burns;
+      write_reg(R_CTRL, 32'h2, err);
+      check(!err, "first PROGRAM refused");
+      waited = 0;
+      while (state.burns == burns && waited < 100_000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      check(state.burns != burns, "first run burned nothing");
+      foreach (second[k]) chains.enable(second[k]);
+      wait_busy_clear(200_000, status, info);
+      check(status[ST_PROGRAM_DONE] && !status[ST_PROGRAM_FAIL] && !status[ST_FULL] &&
+              int'(status[15:8]) == header_second,
+            $sformatf("first run: STATUS 0x%08h, model first free word %0d", status,
+                      header_second));
+      check(info == {8'd0, 8'd0, 8'(first.size()), 8'(first.size())}, $sformatf(
+            "first run: PROGRAM_INFO 0x%08h", info));
+      write_reg(R_CTRL, 32'h2, err);
+      check(!err, "second PROGRAM refused");
+      wait_busy_clear(200_000, status, info);
+      check(status[ST_PROGRAM_DONE] && !status[ST_PROGRAM_FAIL] && !status[ST_FULL] &&
+              int'(status[15:8]) == first_free,
+            $sformatf("second run: STATUS 0x%08h, model first free word %0d", status, first_free));
+      check(info == {8'(header_second), 8'd0, 8'(second.size()), 8'(records.size())},
+            $sformatf("second run: PROGRAM_INFO 0x%08h, model header %0d, %0d new, %0d collected",
+                      info, header_second, second.size(), records.size()));
+      blank = 1;
+      for (int i = first_free; i < HALF; i++) begin
+        if (state.blown[i] != 0 || state.blown[HALF+i] != 0) blank = 0;
+      end
+      check(blank, $sformatf("words from %0d on are not blank", first_free));
+      load_and_check("after both runs", expect_load);
+      check(expect_load.insertions == 2 && expect_load.applied.size() == records.size(),
+            $sformatf("reference applies %0d records of %0d insertions, model %0d of 2",
+                      expect_load.applied.size(), expect_load.insertions, records.size()));
+      end_test();
+    endtask
+
     // Reset at every burn of a programming run, then a load and a repeat run
     task test_program_cut();
       image_builder        image;
@@ -1327,6 +1460,8 @@ package tb_fuse_pkg;
       test_header_errors(80);
       if (CFG.fuse_bits == 4096) test_powerup_bound();
       else $display("INFO powerup_bound runs in the large build only");
+      test_status_at_idle();
+      test_program_again();
     endtask
   endclass
 

@@ -212,18 +212,16 @@ class tb_resp_tests extends tb_guard_tests;
   // 3 Overrun inside a pattern, then clean patterns
   // --------------------------------------------------------------------------
 
-  // Single-frame patterns of 160 packets at P = W with no idle beats fill the stimulus FIFO
-  // one capture window at a time, as long frames let every capture start before the next
-  // LAST frame ends, and the frame after the window that fills it is hit. Each round sends
+  // Single-frame patterns at P = W with no idle beats fill the stimulus FIFO one capture
+  // window at a time, and the frame after the window that fills it is hit. Each round sends
   // one more of them ahead of a two-frame pattern, so that one round hits its first frame.
   // One core lowers capture_ack late to lengthen the windows, as the small build drains
   // twelve beats of frame overhead between patterns.
   task automatic overrun_mid_pattern(bit compare);
     tb_bank bank = packet_w_bank(compare);
     int slow_node = compare && W == 8 ? 1 : 2;
-    int first_round = 0;
-    int last_round = 8;
-    int length = 160;
+    int first_round = (W == 32) ? 0 : 8;
+    int last_round = (W == 32) ? 5 : 18;
     tb_frame clean[$];
     tb_frame in_time[$];
     tb_frame frames[$];
@@ -235,18 +233,17 @@ class tb_resp_tests extends tb_guard_tests;
     slowest_ack(bank);
     env.cores.mode[slow_node] = ACK_LATE_FALL;
     env.model.check_truth = 1;
-    bank.pattern_length = length;
-    set_lengths(bank, length, 15);
-    env.set_chain(0, 0, length);
+    set_lengths(bank, 40, 15);
+    env.set_chain(0, 0, 40);
     write_lengths(bank);
     env.program_bank(0, bank);
 
     for (int round = first_round; round <= last_round; round++) begin
-      counts = '{length};
+      counts = '{40};
       for (int p = 0; p < round; p++) queue_pattern(0, counts, 0, frames);
-      counts = '{length / 2, length / 2};
+      counts = '{30, 10};
       queue_pattern(0, counts, 2 * CAPTURE_BUDGET, frames);
-      counts = '{length / 4, 3 * length / 4};
+      counts = '{20, 20};
       queue_pattern(0, counts, CAPTURE_BUDGET, frames);
       foreach (frames[i]) clean.push_back(frames[i]);
     end
@@ -257,7 +254,7 @@ class tb_resp_tests extends tb_guard_tests;
     env.cores.mode[slow_node] = ACK_FIXED;
     env.model.core_mode[slow_node] = ACK_FIXED;
     for (int p = 0; p < 3; p++) begin
-      counts = '{length / 2, length / 2};
+      counts = '{20, 20};
       queue_pattern(0, counts, CAPTURE_BUDGET, frames);
       foreach (frames[i]) in_time.push_back(frames[i]);
     end

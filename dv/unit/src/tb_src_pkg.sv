@@ -825,7 +825,9 @@ package tb_src_pkg;
       seq = (seq + 1) % 256;
       frames.delete();
       for (int i = 0; i < 3; i++) begin
-        frames.push_back(new($urandom_range(1), $urandom_range(12, 1), seq, 1, 1));
+        src_frame frame;
+        frame = new($urandom_range(1), $urandom_range(12, 1), seq, 1, 1);
+        frames.push_back(frame);
         seq = (seq + 1) % 256;
       end
       place(frames, MEM_BASE_WORD + 56000);

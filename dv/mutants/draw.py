@@ -69,8 +69,12 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--units", default="dv/mutants/units.tsv")
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--control", type=int, help="control rows to add, default half of --count")
+    parser.add_argument("--data", type=int, help="data rows to add, default half of --count")
     parser.add_argument("--seed", default="soapwort")
     args = parser.parse_args()
+    wanted = {"control": args.control if args.control is not None else args.count // 2,
+              "data": args.data if args.data is not None else args.count // 2}
 
     units = [row for row in csv.reader(open(args.units), delimiter="\t")
              if row and not row[0].startswith("#")]
@@ -90,11 +94,12 @@ def main():
     drawn = []
     for kind in ("control", "data"):
         picked = shuf(pools[kind], f"{args.seed}-{kind}-{len(existing)}")
-        drawn += [(kind, line) for line in picked[: args.count // 2]]
+        drawn += [(kind, line) for line in picked[: wanted[kind]]]
 
     rows = existing if existing else [["id", "file", "line", "unit", "class", "operator",
                                        "old", "new", "test"]]
-    next_id = len(rows)
+    # Ids of rows that left the table are not given out again
+    next_id = max([int(row[0][1:]) for row in rows[1:]], default=0) + 1
     for kind, line in drawn:
         unit, test, path, number, name = line.split("\t")
         text = Path(path).read_text().splitlines()[int(number) - 1]

@@ -190,8 +190,11 @@ from the cases below.
      - Each unload beat states per packet whether it was shifted. Nodes
        answer skipped packets with owned lanes and zero data, and the
        boundary beat is unloaded with its shifted part answered.
-     - ``resp_overrun_stream`` and ``resp_overrun_compare`` on both builds,
-       payload checked bit by bit against the reference model
+     - Node unit testbench (shifted flags, boundary beats), sequencer unit
+       testbench (``skip_after_queued_beats``). ``resp_overrun_stream`` and
+       ``resp_overrun_compare`` check skipped packets bit by bit at the top
+       level, but only at the last beat of a LAST frame, because their
+       stimulus no longer overruns a frame inside a pattern (known failure)
    * - RS-1
      - A skip range left the skip list after the first released beat that
        touched its last packet. At P = 4,096 with an overrun at beat 228 of a

@@ -305,36 +305,36 @@ module sw_tap_cfg #(
   end
 
   a_req_rise :
-  assert property (@(posedge tck) disable iff (!settled[1]) $rose(
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1]) $rose(
       req
   ) |-> $past(
       !clk_ack_sync && clk_idle_sync && clk_alive_sync
   ));
   a_req_fall :
-  assert property (@(posedge tck) disable iff (!settled[1]) $fell(
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1]) $fell(
       req
   ) |-> $past(
       clk_ack_sync || !clk_alive_sync || test_logic_reset
   ));
   a_req_data_stable :
-  assert property (@(posedge tck) disable iff (!settled[1]) req |=> !req || $stable(
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1]) req |=> !req || $stable(
       {xfer_write, xfer_addr, xfer_data}
   ));
   a_current_onehot :
-  assert property (@(posedge tck) disable iff (!settled[1]) req |-> $onehot(current));
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1]) req |-> $onehot(current));
   a_current_busy :
-  assert property (@(posedge tck) disable iff (!settled[1])
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1])
       req && !test_logic_reset |-> |(current & mb_busy));
   a_tdo_en_shift :
-  assert property (@(posedge tck) disable iff (!settled[1]) tdo_en == (shift_ir || shift_dr));
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1]) tdo_en == (shift_ir || shift_dr));
   // Every other code selects the bypass register
   localparam logic [IR_W-1:0] IR_BYPASS = 4'b1111;
 
   a_bypass_code :
-  assert property (@(posedge tck) disable iff (!settled[1])
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1])
       update_ir && ir_shift == IR_BYPASS && !test_logic_reset |=> !select_idcode && !select_config);
   a_tlr_idcode :
-  assert property (@(posedge tck) disable iff (!settled[1])
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1])
       test_logic_reset |=> instruction == IR_IDCODE && mb_busy == '0);
 `endif
 

@@ -100,20 +100,20 @@ module sw_tap_ctrl (
   end
 
   a_state_known :
-  assert property (@(posedge tck) disable iff (!settled[1]) !$isunknown(state));
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1]) !$isunknown(state));
   a_five_tms_reset :
-  assert property (@(posedge tck) disable iff (!settled[1]) tms [* 5] |=> state == TEST_LOGIC_RESET);
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1]) tms [* 5] |=> state == TEST_LOGIC_RESET);
   a_shift_dr_entry :
-  assert property (@(posedge tck) disable iff (!settled[1])
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1])
       state_next == SHIFT_DR |-> state inside {CAPTURE_DR, SHIFT_DR, EXIT2_DR});
   a_shift_ir_entry :
-  assert property (@(posedge tck) disable iff (!settled[1])
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1])
       state_next == SHIFT_IR |-> state inside {CAPTURE_IR, SHIFT_IR, EXIT2_IR});
   a_update_dr_exit :
-  assert property (@(posedge tck) disable iff (!settled[1])
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1])
       state == UPDATE_DR |=> state inside {SELECT_DR_SCAN, RUN_TEST_IDLE});
   a_update_dr_entry :
-  assert property (@(posedge tck) disable iff (!settled[1])
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1])
       state_next == UPDATE_DR |-> state inside {EXIT1_DR, EXIT2_DR});
 `endif
 

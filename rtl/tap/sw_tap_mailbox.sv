@@ -142,7 +142,9 @@ module sw_tap_mailbox
 `ifndef SYNTHESIS
   // Some simulators test disable iff only at clock edges, so a reset pulse
   // between two edges would fail the two-cycle properties. The flag clears
-  // with the reset and masks the first two edges after it.
+  // with the reset and masks the first two edges after it. The reset itself
+  // is named too, because a synchronized reset that starts low has no falling
+  // edge to clear the flag before the first clock edge.
   logic [1:0] settled;
 
   always_ff @(posedge tck or negedge trst_n) begin
@@ -155,14 +157,14 @@ module sw_tap_mailbox
   end
 
   a_result_when_busy :
-  assert property (@(posedge tck) disable iff (!settled[1]) result_load |-> busy);
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1]) result_load |-> busy);
   a_request_held :
-  assert property (@(posedge tck) disable iff (!settled[1])
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1])
       busy && !result_load && !clear |=> busy && $stable(
       {hold_write, hold_addr, hold_data}
   ));
   a_take_idle :
-  assert property (@(posedge tck) disable iff (!settled[1]) take |-> !result_load);
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1]) take |-> !result_load);
 `endif
 
 endmodule

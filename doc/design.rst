@@ -113,11 +113,15 @@ The response path departs from the amendment to the plan in five points.
 * Skips no longer reach the nodes. Each unload beat states per packet whether
   it was shifted, and a node answers a skipped packet from its map alone. The
   ``skip`` and ``skip_count`` command fields are removed.
-* The output queue holds 72 beats, not the 48 of the review. The review
-  counted one tree round trip with a two-cycle node read. The node needs six
-  cycles because an unload may share its command with the shift that fills
-  the entry, and while the backlog drains unloads leave at two beats per
-  cycle, so twice the credit loop is in flight (section 4).
+* The output queue needs 70 beats in the large build, not the 48 of the
+  review, and holds 128. The review counted one tree round trip with a
+  two-cycle node read. The node needs six cycles because an unload may share
+  its command with the shift that fills the entry, and while the backlog
+  drains unloads leave at two beats per cycle, so twice the credit loop is in
+  flight. Each of its two banks holds 2^n entries (section 4).
+* The stimulus FIFO holds 128 beats, not 64, because the window credit holds
+  the next bank's packets while the beats of a P_MAX packet are unloaded
+  (section 4).
 * Two faults that the amendment does not cover are fixed in the queues. A
   frame that cannot be given queue entries is taken as fully overrun
   (section 3.3), and a record that meets a full record queue in the cycle a

@@ -807,6 +807,11 @@ module tb_sched;
     end
     verdict("bank write against header acceptance");
 
+    // Commit of bank 1 in the cycles of a header acceptance naming bank 0
+    load_bank(1, W, 1, 0, maps);
+    for (int offset = 0; offset <= 8; offset++) commit_accept_race(offset);
+    verdict("commit against an acceptance of the other bank");
+
     // Commit while the other bank validates
     draw_chain_lengths();
     for (int round = 0; round < 4; round++) begin
@@ -879,6 +884,24 @@ module tb_sched;
     repeat (3) cycle();
     read_check(b, REG_L);
     check_status("after the acceptance race");
+    in_use = '0;
+    repeat (2) cycle();
+  endtask
+
+  // A header naming the other bank never refuses a commit
+  task automatic commit_accept_race(int offset);
+    fork
+      commit(2'b10, $sformatf("commit of bank 1 with bank 0 accepted after %0d cycles", offset));
+      begin
+        repeat (offset) cycle();
+        accept_valid = 1'b1;
+        accept_bank  = 1'b0;
+        cycle();
+        accept_valid = 1'b0;
+        in_use[0]    = 1'b1;
+      end
+    join
+    repeat (3) cycle();
     in_use = '0;
     repeat (2) cycle();
   endtask

@@ -1965,8 +1965,11 @@ The allocation starts two cycles after ``test_done``, once the last fail has
 reached the store, and checks one subset per cycle. ``done`` is asserted at
 most 24 cycles after the cycle in which ``test_done`` is asserted, which is
 two cycles plus the 22 subsets. A clean memory, an overflowed store and a fail
-outside the geometry give ``done`` after three cycles. The coverage check of
-one subset is the longest path of the unit.
+outside the geometry give ``done`` after three cycles. A fail presented while
+``busy`` is high ends the allocation as unrepairable in the cycle it arrives.
+``done`` then follows in the next cycle, or one cycle later when the fail
+arrives in the first cycle of ``busy``. The coverage check of one subset is
+the longest path of the unit.
 
 17.8 Enabled and Failed Spares
 ------------------------------

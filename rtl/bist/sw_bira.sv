@@ -139,10 +139,12 @@ module sw_bira #(
   logic   [COL_W-1:0] intake_col;
   logic               in_range;
   logic               range_error;
+  logic               late_fail;
   logic               order_error;
   logic               store_valid;
 
-  assign busy = end_seen || state == STATE_CHECK;
+  assign busy      = end_seen || state == STATE_CHECK;
+  assign late_fail = fail_valid && busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,7 +175,7 @@ module sw_bira #(
       order_error <= 1'b0;
     end else begin
       if (intake_valid && !in_range) range_error <= 1'b1;
-      if (fail_valid && busy) order_error <= 1'b1;
+      if (late_fail) order_error <= 1'b1;
     end
   end
 
@@ -268,8 +270,11 @@ module sw_bira #(
              && (covered & col_blocked) == '0;
 
   assign exhausted = selected_count > PICK_W'(row_spares) || choice == CHOICE_W'(CHOICES - 1);
-  assign beyond_repair = overflow || range_error || order_error;
   assign empty = entry_valid == '0 && must_col == '0;
+
+  // A late fail counts in the cycle it arrives as well. order_error is set
+  // one edge later, too late when the result is decided in that cycle.
+  assign beyond_repair = overflow || range_error || order_error || late_fail;
 
   // --------------------------------------------------------------------------
   // Records
@@ -443,8 +448,13 @@ module sw_bira #(
   a_selected_follows_choice :
   assert property (@(posedge clk) disable iff (!rst_n) selected == CHOICE[choice]);
 
-  a_no_fail_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) fail_valid |-> !busy);
+  a_late_fail_at_end_unrepairable :
+  assert property (@(posedge clk) disable iff (!rst_n || start)
+      late_fail && end_seen |-> ##2 done && result == RESULT_UNREPAIRABLE && rec == '0);
+
+  a_late_fail_in_check_unrepairable :
+  assert property (@(posedge clk) disable iff (!rst_n || start)
+      late_fail && state == STATE_CHECK |=> done && result == RESULT_UNREPAIRABLE && rec == '0);
 
   a_start_alone :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !fail_valid && !test_done);

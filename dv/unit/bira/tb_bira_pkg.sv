@@ -1089,15 +1089,36 @@ package tb_bira_pkg;
       late_case("directed end_late_allocation", MAP_DENSE, 0, 12);
     endtask
 
-    // Fails while allocation runs, in its first cycle and later. They run
-    // in a bench of their own because the unit asserts against them.
+    // Fails while allocation runs, in its first cycle, in the cycle that
+    // decides the result and later. They run in a bench of their own, so the
+    // main bench keeps its maps and its count of checks.
     task automatic late_fails();
+      fault_map map;
+      string    errors[$];
+
       reset();
       late_case("late fail_first_busy_cycle", MAP_EXACT, 1, 0);
       late_case("late fail_mid_allocation", MAP_STORE_FULL, 4, 0);
       late_case("late fail_late_allocation", MAP_DENSE, 12, 0);
       late_case("late fail_clean_memory", MAP_CLEAN, 1, 0);
       late_case("late fail_spares_plus_one", MAP_PLUS_ONE, 2, 0);
+      late_case("late fail_cluster", MAP_CLUSTER, 6, 0);
+
+      // One stored fail fits the first subset, checked in the second busy cycle
+      map = maker.make(MAP_SPARSE);
+      map.rows = 256;
+      map.cols = 4;
+      map.faults.delete();
+      map.present.delete();
+      map.add_main(196, 1);
+      map.settle();
+      run_map(map, "late fail_decision_cycle", 1'b0, 1'b0, 2, 0);
+      if (late_missed) begin
+        errors.push_back("allocation ended before the late fail");
+        record(1'b0, "late fail_decision_cycle", errors, map);
+      end
+
+      // Random kinds and cycles
       for (int n = 0; n < LATE_MAPS; n++) begin
         map_kind_e kind;
         kind = LATE_KINDS[draw.below($size(LATE_KINDS))];

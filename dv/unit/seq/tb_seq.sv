@@ -1086,9 +1086,11 @@ module tb_seq;
     s.patlen[0]      = 1000;
     s.egress_mode    = 5;
     s.stall_from     = 0;
-    s.stall_len      = 250;
+    s.stall_len      = 500;
     s.expect_overrun = 1;
-    s.fixed.push_back('{1, 1, 0, 1000, 0, 260, 300});
+    // The output credit and the stimulus FIFO fill after about 256 beats,
+    // so the idle stretch starts after the overrun
+    s.fixed.push_back('{1, 1, 0, 1000, 0, 400, 300});
     run_scenario(s);
 
     // Short frames fill the control queue behind a stall, so a long frame is

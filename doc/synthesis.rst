@@ -69,31 +69,34 @@ Clocks are ideal. No uncertainty or derate is set.
 ==========
 
 The RAM wrappers ``sw_ram_sp`` and ``sw_ram_1r1w`` keep flop arrays up to
-4,096 bits and place single-port SRAM macros above that. The table lists the
-macros per build. The small build's four macros are counted by ``make
-synth-small``. The large build's are those that the wrappers place for its
-sizes, not yet counted by a finished run.
+4,096 bits and place single-port SRAM macros above that. The queues of the
+response path (the egress replay queue and the sequencer's unload and control
+queues) and the two banks of the in-system source are the arrays above that
+size. The node fail logs (32 entries per node), the stimulus FIFO (two banks
+of 64 beats) and the egress output, frame and record queues stay in flops.
+The table lists the macros that ``make synth`` placed in each build.
 
 .. list-table::
    :header-rows: 1
 
-   * - User
-     - Array
+   * - Macro
      - Large build
      - Small build
-   * - Egress replay queue (``sw_ram_1r1w``)
-     - 256 x 67 (large), 256 x 41 (small)
-     - 2 x ``RM_IHPSG13_1P_256x64_c2_bm_bist``, 2 x
-       ``RM_IHPSG13_1P_256x8_c3_bm_bist``
-     - 2 x ``RM_IHPSG13_1P_256x48_c2_bm_bist``
-   * - In-system source banks (``sw_ram_sp``)
-     - 2 x 1,024 x 32
-     - 2 x ``RM_IHPSG13_1P_1024x32_c2_bm_bist``
-     - 2 x ``RM_IHPSG13_1P_1024x32_c2_bm_bist``
-   * - Node fail logs (``sw_ram_1r1w``)
-     - 32 x 96 per node
-     - flops
-     - flops
+   * - ``RM_IHPSG13_1P_1024x32_c2_bm_bist`` (in-system source banks)
+     - 2
+     - 2
+   * - ``RM_IHPSG13_1P_256x64_c2_bm_bist``
+     - 6
+     - 4
+   * - ``RM_IHPSG13_1P_256x48_c2_bm_bist``
+     - 8
+     - 4
+   * - ``RM_IHPSG13_1P_256x8_c3_bm_bist``
+     - 0
+     - 4
+   * - Total
+     - 16
+     - 14
 
 ``sw_ram_sp`` places macros side by side for width. A write cycle leaves the
 macro output unchanged, as it leaves ``rdata`` unchanged in the flop array,
@@ -119,81 +122,156 @@ in every cycle.
 4 Results
 =========
 
-The small build's figures come from ``make synth-small`` at the default
-``MEMORY_MAX_BITS`` of 4,096, on the design with the memory path, the fuse
-controller and the in-system source connected. Slack is the worst setup
-slack of paths captured by each clock, with ideal clocks and wires estimated
-by fan-out. The large build's figures come from ``make synth-large`` on the
-same RTL. The table gives the totals of both builds.
+The figures come from ``make synth-small`` and ``make synth-large`` at the
+default ``MEMORY_MAX_BITS`` of 4,096. Slack is the worst setup slack of paths
+captured by each clock, with ideal clocks and wires estimated by fan-out.
+"Before" is the design before the response path change (four-packet node
+window, unload in the command stream, egress output queue) and the timing
+changes of section 5. "After" is the design with them, before the last change
+to the redundancy analysis (a fail presented while it is busy), which adds a
+few gates to one state decision and was not synthesized in the full builds.
+The table gives the totals.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Large build
-     - Small build
+     - Large, before
+     - Large, after
+     - Small, before
+     - Small, after
    * - Cells
      - 3,346,937
+     - 2,387,112
      - 303,664
+     - 261,489
    * - Flops
      - 574,751
+     - 428,572
      - 54,101
+     - 50,555
    * - SRAM macros
      - 6
+     - 16
      - 4
+     - 14
    * - Area (um2, cells and macros)
      - 54,557,362
+     - 40,535,994
      - 5,414,460
+     - 5,421,108
    * - Worst setup slack, ``clk``
      - -2.394 ns
+     - -1.702 ns
      - -2.053 ns
+     - -0.992 ns
    * - Worst setup slack, ``tck``
      - 9.751 ns
+     - 9.751 ns
+     - 9.754 ns
      - 9.754 ns
 
-In the large build the 48 nodes take 3,068,096 cells.
-
-The table gives the cells per unit of the small build, summed over the
-unit's instances.
+The table gives the cells per unit after the change, summed over the unit's
+instances.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells
-   * - ``sw_node`` (6 nodes)
-     - 220,667
+     - Large
+     - Small
+   * - ``sw_node`` (48 and 6 nodes)
+     - 2,044,718
+     - 141,206
    * - ``sw_shift_seq``
-     - 18,935
-   * - ``sw_bist_group`` (2 groups, with BIRA)
-     - 18,410
-   * - ``sw_fuse_ctrl``
-     - 8,526
-   * - ``sw_axi_src``
-     - 6,381
-   * - ``sw_tap_cfg``
-     - 5,340
-   * - ``sw_repair_chain`` (2 chains)
-     - 5,319
-   * - ``sw_framer``
-     - 4,728
-   * - ``sw_slot_sched``
-     - 3,595
+     - 46,265
+     - 46,724
+   * - ``sw_bist_group`` (8 and 2 groups, with BIRA)
+     - 98,462
+     - 18,716
+   * - ``sw_repair_chain`` (8 and 2 chains)
+     - 41,835
+     - 5,311
    * - ``sw_egress``
-     - 3,480
+     - 38,533
+     - 12,803
+   * - ``sw_tap_cfg``
+     - 26,612
+     - 5,385
+   * - ``sw_slot_sched``
+     - 23,172
+     - 3,584
+   * - ``sw_fuse_ctrl``
+     - 20,522
+     - 9,262
+   * - ``sw_axi_src``
+     - 6,639
+     - 6,609
+   * - ``sw_framer``
+     - 4,988
+     - 4,770
    * - ``sw_regs``
-     - 2,970
+     - 3,236
+     - 3,220
    * - Trees (fan-out and merge)
-     - 589
-   * - Top-level glue
-     - 4,724
+     - 15,801
+     - 1,318
+   * - Top-level glue and reset synchronizers
+     - 16,329
+     - 2,581
+
+The node falls from 63,919 to 42,598 cells in the large build (33 %) and from
+36,778 to 23,534 in the small build (36 %). The table gives each node's
+submodules per node, before and after, as cells and flops. The fail log is
+the node's ``sw_ram_1r1w`` of 32 entries, counted as the node total less the
+other submodules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Submodule
+     - Large, before
+     - Large, after
+     - Small, before
+     - Small, after
+   * - ``sw_node_resp`` (responses)
+     - 29,868 cells, 4,776 flops
+     - 8,369 cells, 1,144 flops
+     - 17,129 cells, 2,644 flops
+     - 3,862 cells, 616 flops
+   * - ``sw_node`` (assembly, core port, handshake)
+     - 10,634 cells
+     - 10,601 cells
+     - 5,069 cells
+     - 5,107 cells
+   * - ``sw_node_regs`` (chain lengths, registers)
+     - 6,756 cells
+     - 6,740 cells
+     - 3,647 cells
+     - 3,647 cells
+   * - ``sw_node_cmp`` (compare, fail counts)
+     - 3,141 cells
+     - 3,369 cells
+     - 1,661 cells
+     - 1,719 cells
+   * - Fail log
+     - 13,541 cells
+     - 13,520 cells
+     - 9,272 cells
+     - 9,199 cells
+
+The response storage fell from 32 packets to 4 and the response logic by
+72 % (large) and 77 % (small). The node as a whole did not halve, because
+the fail log, the chain lengths and registers, and the compare logic are
+required features and stay. The sequencer and the egress grew by the
+queues that now hold the capture-window lag once for all nodes.
 
 5 Timing Closure
 ================
 
 The setup target is zero or more slack on both clocks at the slow corner,
-at the stated periods. Two rounds of RTL changes were made. The table lists
-the worst ``clk`` slack after each step.
+at the stated periods. The table lists the worst ``clk`` slack after each
+step of RTL changes.
 
 .. list-table::
    :header-rows: 1
@@ -202,25 +280,35 @@ the worst ``clk`` slack after each step.
      - Worst ``clk`` slack
      - Worst path
    * - Scan path only, flop arrays
-     - -2.526 ns
+     - -2.526 ns (small)
      - Sequencer control FIFO to skip bookkeeping
    * - Skip bookkeeping from registers, slot bounds registered
-     - -0.479 ns
+     - -0.479 ns (small)
      - Skip decision to control FIFO count
    * - SRAM macros, skip decision without subtractions
-     - -1.847 ns
+     - -1.847 ns (small)
      - Source burst address (``words_left`` to ``next_addr``)
    * - Burst address split at the page, PSN plus one registered, memory path
        and fuse controller connected
-     - -2.053 ns
+     - -2.053 ns (small), -2.394 ns (large)
      - Fuse controller CRC (``crc_word`` into ``crc``)
+   * - Fuse CRC from a registered word through two XOR-tree steps, source
+       segments registered before the burst split and length from partial
+       products, register counters counted by enable, analysis subset
+       registered, framer width and count limit taken a stage early,
+       response path change
+     - -0.992 ns (small), -1.702 ns (large)
+     - Small: sequencer run expansion (``run_phase``). Large: source burst
+       address (``frame_words`` into ``u_rd/load_addr``)
 
-Each figure was measured by ``make synth-small`` on the RTL of that step,
-except the third, which came from the same script with a longer path report.
-Setup timing is not closed. The remaining failing path chains two CRC-32C
-steps of 32 and 24 bits in one cycle in the fuse controller. Splitting it
-into one step per cycle, or registering the buffer read ahead of it, is the
-next change.
+Each figure was measured by ``make synth-small`` or ``make synth-large`` on
+the RTL of that step, except the third, which came from the same script with
+a longer path report. Setup timing is not closed. Synthesis relaxes the whole
+clock once one path misses it by far, so the large build's figure for the
+source path is worse than the source reaches when the same script
+synthesizes it alone (12.5 ns met with 1.19 ns to spare). The next changes are
+the sequencer's two-beat run expansion, which steps the phase twice through
+a compare and a subtraction in one cycle, and the source path in context.
 
 6 Not Run
 =========

@@ -88,3 +88,12 @@ lint_off -rule UNUSEDSIGNAL -file "*/sw_axi_src.sv" -match "*'stage_full'"
 
 // Every read uses ID 0, so RID is only compared by an assertion.
 lint_off -rule UNUSEDSIGNAL -file "*/sw_axi_rd.sv" -match "*'axi_rsp'[38:35]"
+
+// ----------------------------------------------------------------------------
+// Simulation-only flags
+// ----------------------------------------------------------------------------
+
+// The assertions of outputs in reset start after the first clock edge, which
+// a flag with an initial value marks. It exists only outside synthesis.
+lint_off -rule PROCASSINIT -file "*/sw_psn.sv" -match "*'clk_edge_seen'"
+lint_off -rule PROCASSINIT -file "*/sw_axi_rd.sv" -match "*'edge_seen'"

@@ -159,6 +159,12 @@ class tb_cores;
         if (vif.rst_n) log.error($sformatf("node %0d core_req unknown", n));
         continue;
       end
+      // A reset ends every handshake, so a request may fall before its ack
+      if (!vif.rst_n) begin
+        state[n] = HS_IDLE;
+        ack[n]   = 0;
+        continue;
+      end
       case (state[n])
         HS_IDLE:
         if (request) begin

@@ -702,11 +702,11 @@ exclusion cannot drift onto other code. The table gives the exclusions.
 5.1 Figures
 -----------
 
-The figures below were measured by ``make coverage`` on 20 December 2026 at
-13:35 UTC, on the RTL and testbench of that time. They are a snapshot. The
-design was changing while they were taken, and a new run is needed after
-every RTL change. The table gives line and branch coverage per folder of
-``rtl/`` after the exclusions.
+The figures below come from one ``make coverage`` run on the design with the
+response path change, the reset synchronizers and the fuse and source fixes,
+before the last fixes to the testbench and to the assertions of outputs in
+reset. They are a snapshot. The table gives line and branch coverage per
+folder of ``rtl/`` after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -717,50 +717,50 @@ every RTL change. The table gives line and branch coverage per folder of
      - Branch
      - Branch points
    * - ``bist``
-     - 97.0%
-     - 161 / 166
-     - 96.1%
-     - 246 / 256
+     - 96.4%
+     - 161 / 167
+     - 96.5%
+     - 247 / 256
    * - ``common``
      - 100.0%
-     - 24 / 24
-     - 100.0%
-     - 34 / 34
-   * - ``egress``
-     - 100.0%
-     - 33 / 33
-     - 100.0%
-     - 46 / 46
-   * - ``framer``
+     - 30 / 30
      - 100.0%
      - 48 / 48
+   * - ``egress``
      - 100.0%
-     - 130 / 130
+     - 26 / 26
+     - 100.0%
+     - 52 / 52
+   * - ``framer``
+     - 100.0%
+     - 51 / 51
+     - 100.0%
+     - 134 / 134
    * - ``fuse``
-     - 96.4%
-     - 81 / 84
-     - 95.2%
-     - 158 / 166
+     - 96.8%
+     - 91 / 94
+     - 98.3%
+     - 226 / 230
    * - ``node``
      - 100.0%
-     - 82 / 82
-     - 98.2%
-     - 112 / 114
+     - 88 / 88
+     - 97.4%
+     - 113 / 116
    * - ``regs``
      - 100.0%
-     - 32 / 32
+     - 35 / 35
      - 100.0%
-     - 28 / 28
+     - 30 / 30
    * - ``sched``
-     - 98.8%
-     - 83 / 84
-     - 99.5%
-     - 211 / 212
+     - 98.1%
+     - 102 / 104
+     - 96.9%
+     - 246 / 254
    * - ``src``
      - 100.0%
-     - 79 / 79
+     - 82 / 82
      - 99.3%
-     - 135 / 136
+     - 147 / 148
    * - ``tap``
      - 100.0%
      - 53 / 53
@@ -772,130 +772,30 @@ every RTL change. The table gives line and branch coverage per folder of
      - 100.0%
      - 4 / 4
    * - Overall
-     - 98.7%
-     - 678 / 687
+     - 98.5%
+     - 721 / 732
      - 98.2%
-     - 1194 / 1216
+     - 1,337 / 1,362
 
 Line and branch coverage each meet the 90% goal overall and in every unit.
-The exclusions took 117 points out of the figures, 74 of them in
-```ifndef SYNTHESIS`` blocks.
 
-Of the 66 runs, 64 passed. The top-level tests ``tap_readback`` and
-``tap_tck_rates`` failed in Verilator, because they expect the BIST group
-mailboxes to answer with ERROR while the BIST windows are now mapped. Their
-coverage data is missing from the figures. Neither is listed in
-``dv/known_failures.list``, so the target fails on them.
+The run did not pass as a whole. Four runs failed in Verilator: ``random``
+seed 2 and ``src_4k`` seed 2 of the small build hit the memory model's reset
+check at the first clock edge, and ``seq_small`` and ``seq_large`` missed
+the overrun of their ``idle_after_overrun`` scenario with the larger output
+credit. One exclusion had gone stale after the redundancy analysis moved a
+line. The testbench, the scenario and the exclusion were changed afterwards.
+The sequencer runs then passed in the simulator and in Verilator, and the
+small build's ``random`` seed 4, which met the same reset check in the
+simulator, passed there. The two top-level runs were not rerun in Verilator
+before this snapshot. Their coverage data is missing from the figures above.
 
 5.2 Cover Points
 ----------------
 
-Of the 49 cover points, 38 were hit and 11 were not, so the target fails.
-The table lists the hit points with their hit counts (cycles in which the
-condition held) and the tests whose runs hit them, read from the coverage
-data of each run of that measurement.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 10 62
-
-   * - Cover point
-     - Hits
-     - Runs that hit it
-   * - ``c_prov_pass``
-     - 104
-     - Every top-level test with traffic (the first frame after reset is
-       provisional)
-   * - ``c_prov_fail_adopt``
-     - 3
-     - ``false_sync_relock``, ``false_sync_every``, ``review_a``
-   * - ``c_adopt_pass``
-     - 3
-     - ``false_sync_relock``, ``false_sync_every``, ``review_a``
-   * - ``c_lock_loss``
-     - 61
-     - ``campaign``, ``random``, ``false_sync_relock``, ``false_sync_every``,
-       ``dr3_compare_loss``, ``review_a``, ``review_c``, ``bank_errors``
-   * - ``c_header_reject``
-     - 29
-     - ``campaign``, ``random``, ``dr3_compare_loss``, ``bank_errors``
-   * - ``c_crc_error``
-     - 123
-     - ``campaign``, ``random``, ``dr4_last_packet``, ``dr7_crc``,
-       ``review_c``
-   * - ``c_missing_frame``
-     - 107
-     - Every top-level test with traffic (the first record after reset has
-       an unknown missing count)
-   * - ``c_hunt_expired``
-     - 1
-     - ``tap_config_scan``
-   * - ``c_pair_with_end``
-     - 70
-     - ``basic``, ``join_leave``, ``false_sync_*``, ``review_b``,
-       ``review_c``, ``review_d``, ``bank_errors``, ``src_4k``,
-       ``src_mode_switch``, ``src_refetch``, ``tap_config_scan``
-   * - ``c_invalidate``
-     - 267
-     - Every top-level test with traffic
-   * - ``c_capture``
-     - 1069
-     - Every top-level test with traffic
-   * - ``c_capture_timeout``
-     - 61
-     - ``timeout_never``, ``timeout_late``, ``timeout_late_fall``,
-       ``src_hold``
-   * - ``c_suppressed``
-     - 160
-     - ``campaign``, ``random``, ``dr3_compare_loss``, ``dr4_last_packet``,
-       ``dr7_crc``, ``false_sync_relock``, ``false_sync_every``,
-       ``review_a``, ``review_c``
-   * - ``c_abandoned``
-     - 39
-     - ``campaign``, ``random``, ``dr3_compare_loss``
-   * - ``c_timeout_ack_rise``
-     - 14
-     - ``timeout_never``, ``timeout_late``
-   * - ``c_timeout_ack_fall``
-     - 47
-     - ``timeout_late_fall``, ``src_hold``
-   * - ``c_fail_log_full``
-     - 18792
-     - ``compare``, ``dr3_compare_loss``
-   * - ``c_chain_len_refused``, ``c_bank_write_in_use``,
-       ``c_commit_refused``, ``c_bank_err_plen``, ``c_bank_err_patlen``,
-       ``c_node_err_count``, ``c_node_err_slot``, ``c_node_err_overlap``,
-       ``c_lencheck_fail``
-     - 1 to 3 each
-     - ``bank_errors``
-   * - ``c_apb_and_tap``
-     - 9
-     - ``tap_apb_same_reg``
-   * - ``c_mailbox_busy_capture``
-     - 97
-     - ``tap_config_scan``, ``tap_apb_same_reg``, ``reset_rst_only``
-   * - ``c_mailbox_go_while_busy``, ``c_mailbox_reset_capture``,
-       ``c_mailbox_lost``
-     - 2, 12, 2
-     - ``reset_rst_only``
-   * - ``c_src_refetch``
-     - 19
-     - ``src_refetch``, ``src_errors``
-   * - ``c_src_hold``
-     - 2136
-     - Every ``src_*`` test
-   * - ``c_src_check_limit``, ``c_src_resp_limit``, ``c_src_refused``
-     - 2, 2, 1
-     - ``src_errors``
-   * - ``c_power_up_load``
-     - 50
-     - 43 of the 46 top-level runs, ``mem_smoke`` included
-   * - ``c_bist_run_done``
-     - 80
-     - ``mem_smoke``
-
-The table lists the cover points that no run hit, with the reason found in
-the tests. Each is a gap in the top-level tests of the small build.
+Of the 49 cover points, 41 were hit in that run. The table lists the points
+that no run hit, with the reason found in the tests. Each is also listed in
+``dv/coverage/known_unhit``.
 
 .. list-table::
    :header-rows: 1
@@ -903,53 +803,22 @@ the tests. Each is a gap in the top-level tests of the small build.
 
    * - Cover point
      - Reason
-   * - ``c_overrun``, ``c_skip``, ``c_skip_in_parts``
-     - The small build drains its backlog at every frame boundary, and
-       ``overrun`` reports no OVR on it. Skips follow only an overrun. The
-       sequencer unit runs and the large build are not bound to the cover
-       points.
    * - ``c_prov_fail_hunt``
-     - No test fails a provisional frame while the second tracker is outside
-       a frame
+     - No small-build test makes a provisional frame fail with no second-tracker frame in flight
    * - ``c_hunt_adopt``
-     - No test makes a candidate found while hunting overlap beats already
-       sent
+     - No small-build test ends a false frame while the second tracker is inside a frame in hunt
    * - ``c_end_held_by_egress``
-     - The egress never fell 32 packets behind the sequencer
+     - No small-build test holds a packet end behind the four-packet node window, which only packets of more than two beats that wait for unload credit can do
    * - ``c_clear_with_commit``
-     - No test writes NODE_CTRL.CLEAR in the cycle of a commit
+     - No top-level test clears a node in the cycle of a commit
    * - ``c_record_queue_full``
-     - No test lets more than 16 final records wait
+     - No top-level test fills the egress record queue
    * - ``c_bank_write_at_accept``
-     - No test writes a bank register in the cycle that a header naming it
-       is accepted
+     - No top-level test writes a bank in the cycle a header naming it is accepted
    * - ``c_irq_set_and_clear``
-     - No test clears an IRQ_STATUS bit in the cycle it is set again
-   * - ``c_src_abort``
-     - No test writes CTRL.ABORT while a run is busy. The ``src_basic`` test
-       only writes it in a refused CTRL write.
-
-5.3 Uncovered Code
-------------------
-
-No unit is below 90%. The points left uncovered after the exclusions lie in
-the BIST group controller (byte strobes of its registers, the saturation of
-the intermittent count, a repair record held back by the chain, the data
-background function of ``sw_bist_seq``), the fuse controller (the reuse and
-copy B paths of programming, header retries at the end of the image, the
-refused programming request), ``sw_node_resp`` (the clamped ends of the lane
-bound function), ``sw_slot_sched`` (a write to BANK_STATUS and a chain length
-written during validation) and ``sw_src_regs`` (a write with a byte strobe
-low). ``make coverage`` writes the full list to
-``$(BUILD)/coverage/uncovered.txt`` and annotated sources to
-``$(BUILD)/coverage/annotate``.
-
-5.4 Run Time
-------------
-
-The first run, which built all 20 Verilator models, took 763 s on 8 cores
-that other jobs shared. A run with the unit models up to date took 267 s, of
-which about 200 s was the rebuild of the top-level model.
+     - No top-level test clears an interrupt bit in the cycle it is set again
+   * - ``c_run_waits_input``
+     - No top-level test overruns a frame and then pauses its input, which the sequencer unit bench does (idle_after_overrun)
 
 6 Not Measured
 ==============

@@ -702,11 +702,10 @@ exclusion cannot drift onto other code. The table gives the exclusions.
 5.1 Figures
 -----------
 
-The figures below come from one ``make coverage`` run on the design with the
-response path change, the reset synchronizers and the fuse and source fixes,
-before the last fixes to the testbench and to the assertions of outputs in
-reset. They are a snapshot. The table gives line and branch coverage per
-folder of ``rtl/`` after the exclusions.
+The figures below come from the ``make coverage`` run of the final check of
+this release, on its RTL and testbench, in which every run passed or was a
+listed known failure. The table gives line and branch coverage per folder of
+``rtl/`` after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -717,15 +716,15 @@ folder of ``rtl/`` after the exclusions.
      - Branch
      - Branch points
    * - ``bist``
-     - 96.4%
-     - 161 / 167
-     - 96.5%
-     - 247 / 256
+     - 97.0%
+     - 161 / 166
+     - 96.9%
+     - 248 / 256
    * - ``common``
      - 100.0%
-     - 30 / 30
+     - 31 / 31
      - 100.0%
-     - 48 / 48
+     - 50 / 50
    * - ``egress``
      - 100.0%
      - 26 / 26
@@ -752,10 +751,10 @@ folder of ``rtl/`` after the exclusions.
      - 100.0%
      - 30 / 30
    * - ``sched``
-     - 98.1%
-     - 102 / 104
-     - 96.9%
-     - 246 / 254
+     - 100.0%
+     - 104 / 104
+     - 100.0%
+     - 254 / 254
    * - ``src``
      - 100.0%
      - 82 / 82
@@ -772,30 +771,19 @@ folder of ``rtl/`` after the exclusions.
      - 100.0%
      - 4 / 4
    * - Overall
-     - 98.5%
-     - 721 / 732
-     - 98.2%
-     - 1,337 / 1,362
+     - 98.9%
+     - 724 / 732
+     - 98.8%
+     - 1,348 / 1,364
 
 Line and branch coverage each meet the 90% goal overall and in every unit.
-
-The run did not pass as a whole. Four runs failed in Verilator: ``random``
-seed 2 and ``src_4k`` seed 2 of the small build hit the memory model's reset
-check at the first clock edge, and ``seq_small`` and ``seq_large`` missed
-the overrun of their ``idle_after_overrun`` scenario with the larger output
-credit. One exclusion had gone stale after the redundancy analysis moved a
-line. The testbench, the scenario and the exclusion were changed afterwards.
-The sequencer runs then passed in the simulator and in Verilator, and the
-small build's ``random`` seed 4, which met the same reset check in the
-simulator, passed there. The two top-level runs were not rerun in Verilator
-before this snapshot. Their coverage data is missing from the figures above.
 
 5.2 Cover Points
 ----------------
 
 Of the 49 cover points, 41 were hit in that run. The table lists the points
-that no run hit, with the reason found in the tests. Each is also listed in
-``dv/coverage/known_unhit``.
+that no run hit, with the reason found in the tests. Each is listed in
+``dv/coverage/known_unhit``, which ``make coverage`` reports apart.
 
 .. list-table::
    :header-rows: 1

@@ -6,8 +6,8 @@ module sw_slot_bits #(
     parameter sw_pkg::sw_cfg_t CFG = sw_build_pkg::SW_CFG,
     parameter type cmd_t = sw_build_pkg::cmd_t,
     parameter type nstat_t = sw_build_pkg::nstat_t,
-    parameter type ereq_t = sw_build_pkg::ereq_t,
-    parameter type ersp_t = sw_build_pkg::ersp_t,
+    parameter type unload_t = sw_build_pkg::unload_t,
+    parameter type reply_t = sw_build_pkg::reply_t,
     parameter type bank_t = sw_build_pkg::bank_t,
     parameter type nmap_t = sw_build_pkg::nmap_t,
     parameter type core_req_t = sw_build_pkg::core_req_t,
@@ -163,6 +163,14 @@ module sw_slot_bits #(
     cmd.psn      = psn_q;
     cmd.has_next = has_next;
     cmd.ends     = ends;
+
+    // The done unload of each ended packet rides in its own command, so the
+    // node's response window frees the entry as the sequencer would have it
+    cmd.unload[0].valid   = ends;
+    cmd.unload[0].bank    = frame_bank;
+    cmd.unload[0].psn     = psn_q;
+    cmd.unload[0].shifted = 2'b01;
+    cmd.unload[0].done    = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -201,7 +209,7 @@ module sw_slot_bits #(
 
   core_req_t core_req;
   nstat_t    stat;
-  ersp_t     ersp;
+  reply_t    reply;
   logic      len_written;
   logic      lencheck_ok;
 
@@ -210,8 +218,8 @@ module sw_slot_bits #(
       .INDEX     (0),
       .cmd_t     (cmd_t),
       .nstat_t   (nstat_t),
-      .ereq_t    (ereq_t),
-      .ersp_t    (ersp_t),
+      .unload_t  (unload_t),
+      .reply_t   (reply_t),
       .bank_t    (bank_t),
       .nmap_t    (nmap_t),
       .core_req_t(core_req_t),
@@ -220,13 +228,12 @@ module sw_slot_bits #(
       .clk           (clk),
       .rst_n         (rst_n),
       .cmd           (cmd),
-      .ereq          ('0),
       .bank          (bank),
       .nmap          (nmap),
       .core_req      (core_req),
       .core_rsp      (core_rsp),
       .stat          (stat),
-      .ersp          (ersp),
+      .reply         (reply),
       .cfg_req       (cfg_req),
       .cfg_rsp       (cfg_rsp),
       .any_in_use    (1'b0),

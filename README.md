@@ -1,23 +1,24 @@
 # Soapwort-PSN
 
-Soapwort-PSN is a packetized scan subsystem for automotive radar chips. A
-tester sends frames of scan packets over a 32-bit (large build) or 8-bit
-(small build) packet bus. Every scan node takes its slot of each packet,
-shifts its core's chains, compares the responses on chip and returns them in
-the same bit positions of the egress frame. All cores capture in one window,
-and only at the end of a pattern whose frames all arrived intact, so a
-corrupted frame is reported as a transport error and never becomes a silent
-wrong capture.
+Soapwort-PSN is a packetized scan and memory-repair subsystem for automotive
+radar chips. A tester sends frames of scan packets over a 32-bit (large
+build) or 8-bit (small build) packet bus. Every scan node takes its slot of
+each packet, shifts its core's chains, compares the responses on chip and
+returns them in the same bit positions of the egress frame. All cores capture
+in one window, and only at the end of a pattern whose frames all arrived
+intact, so a corrupted frame is reported as a transport error and never
+becomes a silent wrong capture. BIST groups test the embedded SRAMs, analyze
+their fails, load repairs into their repair ports and keep the repair image
+in fuses.
 
 ```
- pkt_in ─► framer ─► sequencer ──command tree──► node x N ─► core clock controllers
-             │          │   ▲                        │
-             │          │   └──── status trees ──────┤
-             │          ▼                            │
-             │        egress ──── request tree ──────┤
-             │          ▲  └◄──── response OR tree ──┘
-             │          └─► pkt_out
- APB4 ─► registers ─── configuration bus ──► slot scheduler, nodes
+ pkt_in ─► framer ─► sequencer ──command tree (shift, unload)──► node x N ─► core clock controllers
+   ▲         │          │   ▲                                      │
+ AXI4 source │          │   └──────────── status trees ────────────┤
+             │          ▼                                          │
+             │        egress ◄──────── reply OR tree ──────────────┘
+             │          └─► output queue ─► pkt_out
+ APB4 ─► registers ─── configuration bus ──► slot scheduler, nodes, BIST, fuse, source
  TAP  ─┘
 ```
 
@@ -32,6 +33,9 @@ wrong capture.
   leave at a pattern boundary while the others keep shifting.
 - Lockstep shifting of every node from one stimulus FIFO, padding of short
   chains, stream and compare modes, and one capture window for all cores.
+- Responses unloaded in the command stream behind their shifts, so every node
+  keeps a window of four packets and the lag after a capture window is held
+  once, in the egress output queue.
 - Per-chain saturating fail counts and a 32-entry fail log per node, committed
   only for frames that passed their CRC.
 - Egress frames with response bits in owned positions, the ingress bits
@@ -40,13 +44,17 @@ wrong capture.
 - APB4 register port and an IEEE 1149.1 TAP whose segment-insertion bits reach
   every node, every BIST group window and the global registers.
 - An in-system source, an AXI4 read manager that fetches frames from memory,
-  checks their CRC, refetches failing frames and feeds the framer.
+  checks their header and CRC, refetches failing frames and feeds the framer,
+  taking over the input only while no pin frame is in progress.
+- Both resets assert asynchronously and release through a synchronizer in
+  their own clock domain.
 - Eight (large) or two (small) BIST groups with a microcoded March sequencer,
   repeat-to-confirm, redundancy analysis (BIRA) over two spare rows and two
   spare column groups, and repair register chains that drive every memory's
   repair port.
 - A fuse controller that keeps the repair image in two SEC-DED protected
-  copies, loads it at power-up and appends later repairs.
+  copies, loads it at power-up, falls back to copy B header by header and
+  appends later repairs.
 
 ## Builds
 
@@ -96,6 +104,7 @@ behind each step, and their versions, are listed in `tools/README.rst`.
 | `make campaign`   | 2,000-frame bit-error campaign on the large build          | no    |
 | `make powerup`    | Full-image power-up repair time on the large build         | no    |
 | `make bira-rate`  | Redundancy analysis repair rate over 2,400 random maps     | no    |
+| `make mem-campaign` | Memory repair rate over random fault maps at the top level, small build | no |
 | `make model`      | Murphi models of the frame link and capture window         | no    |
 | `make coverage`   | Line and branch coverage in Verilator, and cover points    | yes   |
 | `make formal`     | Bounded proofs of framer relock and slot bit accounting    | yes   |
@@ -116,97 +125,130 @@ requirements are shown beside the figure.
 | Bus bits carrying scan data (13, 7 and 29 chains, P = 49, 256-word frames, cores at 4 cycles) | 98.69 % | at least 97 % | `make efficiency` |
 | Bit-error campaign, large build (2,000 frames) | 150 corrupted, 150 flagged, no capture on a corrupted pattern, worst relock 2.00 frame lengths | every corrupted frame flagged, relock within 2 frame lengths | `make campaign` |
 | Bit-error campaign, small build (2,000 frames) | 158 corrupted, 158 flagged, worst relock 1.66 frame lengths | as above | `make test` (`campaign small`) |
-| BIRA repairs of maps that the exhaustive search can repair | 1,630 of 1,630 (100 %), no unsafe repair | at least 99 % | `make bira-rate` |
-| Power-up repair, large build, full image, copy A uncorrectable in every word, read latency 150 cycles | 10,032 cycles (fuse controller unit testbench with a repair chain model) | within 12,000 cycles | `make test` (`fuse_large`) |
-| Power-up load of a blank image at the top level | 4,965 cycles (large), 1,253 (small) | | `make test` (`mem_smoke`) |
-| Small build synthesis at the slow corner | 303,664 cells, 54,101 flops, 4 SRAM macros, worst `clk` setup slack -2.053 ns | 0 ns or more | `make synth-small` |
-| Large build synthesis at the slow corner | 3,346,937 cells, 574,751 flops, 6 SRAM macros, worst `clk` setup slack -2.394 ns | 0 ns or more | `make synth-large` |
-| RTL line and branch coverage, small build | 98.8 % of lines, 98.2 % of branches after exclusions, 38 of 49 cover points hit | 90 % each, every cover point | `make coverage` |
+| BIRA repairs of maps that the exhaustive search can repair, unit testbench | 1,630 of 1,630 (100 %), no unsafe repair | at least 99 % | `make bira-rate` |
+| Memory repair at the top level, small build, 1,007 random maps with fails | 865 of 865 repairable maps repaired (100 %), no unsafe repair | at least 99 % | `make mem-campaign` |
+| Power-up repair, large build, full image (62 records), copy A uncorrectable in every word, read latency 150 cycles | 9,960 cycles | within 12,000 cycles | `make powerup` |
+| Small build synthesis at the slow corner | 261,489 cells, 50,555 flops, 14 SRAM macros, worst `clk` setup slack -0.992 ns | 0 ns or more | `make synth-small` |
+| Large build synthesis at the slow corner | 2,387,112 cells, 428,572 flops, 16 SRAM macros, worst `clk` setup slack -1.702 ns | 0 ns or more | `make synth-large` |
+| Scan node cells, large build (48 nodes) | 2,044,718, from 3,068,096 before the response path change | | `make synth-large` |
+| RTL line and branch coverage, small build | 98.9 % of lines, 98.8 % of branches after exclusions, 41 of 49 cover points hit | 90 % each, every cover point | `make coverage` |
 | Mutants (30 drawn) | 26 killed, 2 proved equivalent, 2 waived | every mutant killed or proved, at most 2 waived | `make mutants` |
-| Formal proofs | framer relock to depth 42, slot bit accounting to depth 15, both pass | | `make formal` |
+| Formal proofs | framer relock to depth 42 and slot bit accounting to depth 15, both pass | | `make formal` |
 
 The campaign counts a frame as flagged when its record reports CRCE or ADOPT,
-or when it is counted in a later record's missing count. The power-up figure
-was measured in the fuse controller's unit testbench, not at the top level
-with a full image.
+or when it is counted in a later record's missing count. doc/synthesis.rst
+gives the synthesis figures per unit and per node submodule.
 
 ## Known Issues
 
 Each line is a missed target, a feature not yet built, a failing or missing
 check, or a weakness found by a probe or by reasoning.
 
-1. Setup timing is not closed after two rounds of RTL changes. The worst
-   `clk` slack at the slow corner is -2.053 ns in the small build
-   (`make synth-small`) and -2.394 ns in the large build
-   (`make synth-large`). The best figure reached was -0.479 ns, on the scan
-   path alone before the source and the memory path were connected. The
-   failing path chains two CRC-32C steps in one cycle in the fuse
-   controller.
-2. Layout (`make pnr`), hold timing, the fast corner and the equivalence
-   check of netlists are not implemented or run.
-3. The memory path and the fuse controller are connected at the top level,
-   but their top-level tests are one smoke test (`mem_smoke`). Random fault
-   maps, March programs, backgrounds, reset in mid-test, corrupted fuse
-   images, cumulative programming and the full-image power-up bound are
-   tested only in the unit testbenches.
-4. The fuse controller's full-image power-up time (10,032 cycles) was
-   measured against the unit testbench's repair chain model, not at the top.
-5. Area: the large build is dominated by per-node flop storage (response
-   entries, fail log, chain lengths, fail counts). Six nodes are 220,667 of
-   the small build's 303,664 cells, far above the 40,000 cells assumed in
-   the design review. Thirty-two response entries per node are needed
-   because the egress, which runs no faster than the input, stays behind by
-   about one capture window. Egress requests of two beats per cycle with a
-   merged output queue would need fewer.
-6. The sequencer's control queue (32 items) can overflow when a tester
-   breaks the idle-beat rule with many short frames behind a stall. An
-   assertion fires and the item order is lost. The unit scenario
-   `short_frames_long_stall` shows it on the large build and runs only with
-   `+known_issues`.
-7. A record that reaches a full egress record queue in the same cycle as a
-   header takes one is dropped, where the specification keeps it.
-8. The in-system source sends each frame only after it has been checked, and
-   requests the next frame after that, so a few cycles per frame are lost
-   between frames. `pins_idle` covers only pin frames whose header the framer
-   has accepted, so a pin frame between its sync word and header check when
-   the source takes over is cut short. A corrupted header that passes its
-   header check and decodes as too long is refused without a refetch. ABORT
-   raises no interrupt.
-9. The framer relock proof is bounded (depth 42) and covers frames of COUNT
-   zero after at most 12 cycles of noise. Its cover target does not reach the
-   locked-on-noise case at that depth. A frame forged from noise that carries
-   a SEQ the tester sends later defeats the two-frame bound, as the
+1. Setup timing is not closed. The worst `clk` slack at the slow corner is
+   -0.992 ns in the small build (`make synth-small`), on the sequencer's
+   run expansion (`run_phase`), and -1.702 ns in the large build
+   (`make synth-large`), on the source's burst address. The fuse
+   controller's CRC, the
+   source's burst address and length, the register counters, the analysis
+   subset and the framer's width select were fixed in this release.
+2. Layout (`make pnr`), hold timing, the fast corner, the equivalence check
+   of netlists and gate-level simulation are not implemented or run.
+3. The node's cell count fell by a third, not by half as the response path
+   change set out to do: 220,667 to 141,206 cells for the six nodes of the
+   small build and 3,068,096 to 2,044,718 cells for the 48 of the large
+   build (`make synth`). The response window fell from 32 packets to 4 (the
+   response logic from 102,772 to 23,172 cells in the small build). The
+   32-entry fail log, the per-chain fail counts and chain lengths, the two
+   banks' maps and the slot assembly make up the rest and are required
+   features.
+4. The sequencer grew from 18,935 to 46,724 cells in the small build
+   (`make synth-small`) with its stimulus, control and unload queues. The
+   stimulus FIFO of 128 beats is built from flops because each of its banks
+   is below the macro threshold.
+5. The top-level tests `resp_overrun_stream`, `resp_overrun_compare` and
+   `resp_record_queue_full` no longer reach their case on either build and
+   are listed in `dv/known_failures.list`. A LAST frame now overruns at its
+   last beat while an earlier capture waits, so the stimulus FIFO no longer
+   fills inside a pattern, and the egress no longer falls behind by 16
+   records. Mid-pattern skips and a record meeting a full record queue are
+   tested only in the sequencer and egress unit testbenches.
+6. In the large build the in-system source idles between frames when
+   fetching cannot keep ahead, because memory and output both move one word
+   per cycle: 211 idle cycles in 9 gaps (0 to 93) at a memory latency of 2
+   cycles (`make test`, `src_large`, SOURCE_FRAME_GAP).
+7. The in-system source waits with BUSY set and ACTIVE clear while the pins
+   have stopped inside a frame or after beats that begin a sync word. In
+   the small build a pin stream that ends with a stray 0x1D byte, outside a
+   locked frame, holds off a run until more pin beats arrive or CTRL.ABORT
+   is written.
+8. A TAP host that drives TMS in the first two TCK cycles after `trst_n`
+   rises is ignored for those cycles, because of the release synchronizer
+   (interface specification, resets).
+9. The framer relock proof in `make formal` is bounded at depth 42 and
+   covers frames of COUNT zero after at most 12 cycles of noise. A separate
+   task at depth 44, not in CI, allows 14 cycles of noise and includes a
+   framer locked on a frame forged in the noise. No proof covers frames with
+   payload (a 32-bit payload did not decide step 38) or a burst that hits a
+   framer locked on the tester's frames. A frame forged from noise that
+   carries a SEQ the tester sends later defeats the two-frame bound, as the
    specification's SEQ rules allow.
-10. In one formal harness the simulator did not fire an assertion written
-    with `disable iff` that fired without it. The cause is unknown, and the
-    RTL's own assertions use `disable iff`.
-11. The scheduler has no unit testbench. Bank validation is tested at the top
-    level (`bank_errors`).
-12. The top-level testbench has been built and run in Verilator for the small
-    build only.
-13. The TAP's guard for a request taken in the three `clk` cycles after
-    `trst_n` falls is not reached by any test, and its idle guard is tested
-    only with a bus latency beyond the register block's limit.
-14. BIRA: a fail arriving while allocation runs is not tested. The BIST
-    controller's fuse writer never competes with the analysis writer in a
-    test, and collect is checked only while the chain is idle.
-15. The fuse controller is over the 600-line split guide. Rare cases with
-    three or more bit errors in a header can read more than 64 words or skip
-    an insertion without a flag (interface specification, fuse section).
-16. The reference model does not model HUNT_LIMIT. The SEQ-rule waiver is
-    tested only in the framer unit testbench.
-17. The large-build campaign's worst relock distance equals the two-frame
-    limit (2.00 frame lengths).
-18. Two mutants (M21, M22 in the in-system source) are waived as equivalent
+10. The top-level testbench runs in Verilator, and coverage is measured, on
+    the small build only. The large build's Verilator model did not finish
+    compiling within an hour on this machine.
+11. Eight cover points are not reached by any test (a provisional frame
+    failing with no second-tracker frame in flight, a false frame ending
+    while the second tracker is inside a frame, a packet end held by the
+    node window, a run waiting for its input, a clear in the cycle of a
+    commit, a full record queue, a bank write in the cycle of a header
+    acceptance, an interrupt set and cleared in one cycle). They are listed
+    with reasons in `dv/coverage/known_unhit`, and `make coverage` reports
+    them apart.
+12. The TAP's idle guard (a request after a TAP reset meeting the `clk` side
+    still busy) is tested only in the TAP unit testbench at a bus latency of
+    600 cycles. At the top level a new request needs about 360 `clk` cycles,
+    while the register block answers within 64, so the guard cannot be
+    reached within the specification.
+13. A fail presented to the redundancy analysis while allocation runs is
+    tested only in the unit testbench (`bira_late`), because the BIST
+    controller never presents one. The fuse writer competes with the
+    analysis writer only at the repair chain's ports (`chain`), not through
+    a BIST group.
+14. A fuse header word with five or more bit errors can decode as a data
+    word, so its insertion is skipped without a flag. The load rules hold
+    for up to four bit errors. With three or four errors in both copies of a
+    header the load fails and no repair is applied.
+15. A programming run cut while copy A's header is burned can leave a
+    header whose partial COUNT, after a miscorrection, reaches a later run's
+    insertion. The load then fails although that insertion is intact. No
+    test reaches this case.
+16. A full fuse image holds 62 records in the large build and 14 in the
+    small build, so at most that many memories are repaired at power-up.
+    The power-up figure is for a full image.
+17. Two mutants (M21, M22 in the in-system source) are waived as equivalent
     by reasoning, without a proof.
-19. Eleven cover points are not reached by any test yet (overrun and skips
-    on the small build, a false frame ending while hunting, records held by
-    the egress window, a clear in the cycle of a commit, a full record queue,
-    a bank write in the cycle of a header acceptance, an interrupt set and
-    cleared in one cycle, and a source abort). They are listed with reasons in
-    `dv/coverage/known_unhit`, and `make coverage` reports them apart.
-20. Coverage is measured on the small build only.
-21. Neither reset has a release synchronizer inside the block, although the
-    plan calls for synchronized release. `rst_n` and `trst_n` must be
-    released synchronously to their clocks by the integrator, and the reset
-    synchronizer wrapper is not instantiated.
+18. The large-build campaign's worst relock distance equals the two-frame
+    limit (2.00 frame lengths, `make campaign`).
+19. The specification does not say whether packets skipped by an overrun
+    advance the shift index of the later frames of the same pattern. The
+    design and the reference model count only the shifts made.
+20. The reference model opens a pattern for a FIRST provisional frame that
+    later fails its CRC, where the specification ignores its FIRST flag.
+    It restarts the hunt timer at every entry to HUNT and lets the second
+    tracker keep the HUNT_LIMIT waiver, which the specification leaves open.
+21. The testbench leaves 32 idle beats after a LAST frame in the older
+    tests, where the specification's T_W is 40. The `resp_*` tests leave 40.
+22. After `rst_n` both banks are invalid, so a frame in the first accepted
+    cycle can only be refused, and dropped beats at the two release edges
+    cannot be seen at the top level.
+23. The top-level memory tests put random fault maps only on memories with
+    2 and 4 column groups. Memories with 8 column groups get one sparse map
+    per group in `mem_march`. A run's operations are checked through access
+    counts, word contents and read counts, not cycle by cycle, and the
+    memory reference model shares the testbench memory model's address and
+    fault functions.
+24. Verilator misjudges a zero repetition before a delay in an assertion
+    (`(!x) [*0:1] ##1 y`) and fired on a correct design, so the BIRA
+    assertions use fixed delays.
+25. The simulator once stopped a top-level run (`reset_mid_frame`, large
+    build) with an internal fault and ran into the wall-clock limit. A rerun
+    of the same run passed.

@@ -160,8 +160,8 @@ proc read_text {path} {
   return $text
 }
 
-# Worst setup slack per clock, from paths captured by that clock. A unit
-# synthesized as its own top can lack tck.
+# Ten worst endpoints per clock, worst first, from paths captured by that
+# clock. A unit synthesized as its own top can lack tck.
 set clock_slack {}
 foreach clock {clk tck} {
   if {[llength [get_clocks -quiet $clock]] == 0} {
@@ -169,7 +169,7 @@ foreach clock {clk tck} {
     continue
   }
   set path_file [file join $out paths_$clock.rpt]
-  report_checks -to [get_clocks $clock] -format full > $path_file
+  report_checks -to [get_clocks $clock] -group_count 10 -format full > $path_file
   if {[regexp {(-?[0-9.]+)\s+slack} [read_text $path_file] -> slack]} {
     lappend clock_slack $clock $slack
   } else {

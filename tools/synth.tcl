@@ -19,6 +19,7 @@ array set opt {
   -resets          {}
   -threads         1
   -memory_max_bits 4096
+  -stages          ""
   -out             ""
 }
 foreach {key value} $argv {
@@ -146,7 +147,12 @@ read_sdc $opt(-sdc)
 file mkdir $opt(-out)
 set out $opt(-out)
 
-synthesize
+# The stages guide the equivalence checker and leave the netlist unchanged.
+if {$opt(-stages) eq ""} {
+  synthesize
+} else {
+  synthesize -stages $opt(-stages)
+}
 
 write_netlist [file join $out $opt(-top).v]
 report_results > [file join $out results.rpt]

@@ -22,6 +22,11 @@ TOOL_VERSIONS := \
 sim_run = poppy sim $(addprefix -f ,$(1)) --top $(2) --seed $(3) \
   --two-state=random:$(3) $(addprefix --two-state-module ,$(4)) $(5)
 
+# $(call gate_sim_run,FILE_LISTS,TOP,SEED,PLUSARGS)
+# A netlist runs in four states, so every flop starts at X, and with the
+# timing of the cell models off.
+gate_sim_run = poppy sim -nospecify $(addprefix -f ,$(1)) --top $(2) --seed $(3) $(4)
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
@@ -32,7 +37,7 @@ RUN_CHECK := python3 tools/check_run.py
 elab_run = gatesyn --run-record $(4) lint --top $(2) --rules chip \
   --no-latches $(addprefix --blackbox ,$(3)) -f $(1)
 
-# $(call synth_run,FILE_LIST,TOP,SDC,OUT_DIR,RECORD)
+# $(call synth_run,FILE_LIST,TOP,SDC,OUT_DIR,RECORD[,STAGES_DIR])
 synth_run = gatesyn --run-record $(5) tools/synth.tcl \
   -top $(2) \
   -list $(1) \
@@ -47,6 +52,7 @@ synth_run = gatesyn --run-record $(5) tools/synth.tcl \
   -resets "$(RESET_PORTS)" \
   -threads $(JOBS) \
   -memory_max_bits $(MEMORY_MAX_BITS) \
+  $(if $(6),-stages $(6)) \
   -out $(4)
 
 # ----------------------------------------------------------------------------

@@ -10,6 +10,7 @@ BUILD ?= build
 JOBS  ?= $(shell nproc)
 
 include tools/tools.mk
+include tools/equiv.mk
 
 # ----------------------------------------------------------------------------
 # Design
@@ -18,6 +19,7 @@ include tools/tools.mk
 TOP         := sw_psn
 BUILDS      := large small
 RESET_PORTS := rst_n trst_n
+CLOCK_PORTS := clk tck
 SDC         := syn/sw_psn.sdc
 CLOCK_GATE  := sw_clk_gate
 
@@ -72,7 +74,7 @@ VERILATOR_WAIVERS := lint/verilator.vlt
 SLANG_WAIVERS     := lint/slang.f
 
 .PHONY: help versions lint test elab synth synth-unit coverage formal mutants model \
-        pnr efficiency campaign powerup mem-campaign \
+        pnr efficiency campaign powerup mem-campaign gate equiv equiv-units \
         clean check-pdk check-tests run-selected FORCE
 
 help:
@@ -92,6 +94,9 @@ help:
 	@echo "  formal      bounded proofs of framer relock and slot bit accounting"
 	@echo "  mutants     run every mutant of dv/mutants/mutants.tsv against its test"
 	@echo "  pnr         place and route (not implemented yet)"
+	@echo "  gate        run the small build's netlist: one top-level test and the reset test from X"
+	@echo "  equiv       prove NETLIST of UNIT from UNIT_LIST equal to the RTL, guided by STAGES"
+	@echo "  equiv-units synthesize and prove sw_framer, sw_regs and sw_axi_src of the large build"
 	@echo "  versions    print the version of every tool"
 	@echo "  clean       remove $(BUILD)/"
 	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT)"
@@ -410,7 +415,7 @@ synth: $(addprefix synth-,$(BUILDS))
 
 synth-%: check-pdk FORCE
 	@rm -rf $(BUILD)/synth/$* && mkdir -p $(BUILD)/synth/$*
-	$(call synth_run,$(call rtl_list,$*),$(TOP),$(SDC),$(BUILD)/synth/$*,$(BUILD)/synth/$*/record.json) \
+	$(call synth_run,$(call rtl_list,$*),$(TOP),$(SDC),$(BUILD)/synth/$*,$(BUILD)/synth/$*/record.json,$(if $(SYNTH_STAGES),$(BUILD)/synth/$*/stages)) \
 	  > $(BUILD)/synth/$*/synth.log 2>&1; \
 	rc=$$?; tail -n 20 $(BUILD)/synth/$*/synth.log; \
 	$(RUN_CHECK) --step synth --record $(BUILD)/synth/$*/record.json \
@@ -432,13 +437,98 @@ synth-unit: check-pdk FORCE
 	  echo "synth-unit: set UNIT to a module and UNIT_LIST to its file list" >&2; \
 	  exit 1; fi
 	@rm -rf $(UNIT_DIR) && mkdir -p $(UNIT_DIR)
-	$(call synth_run,$(UNIT_LIST),$(UNIT),$(UNIT_SDC),$(UNIT_DIR),$(UNIT_DIR)/record.json) \
+	$(call synth_run,$(UNIT_LIST),$(UNIT),$(UNIT_SDC),$(UNIT_DIR),$(UNIT_DIR)/record.json,$(if $(SYNTH_STAGES),$(UNIT_DIR)/stages)) \
 	  > $(UNIT_DIR)/synth.log 2>&1; \
 	rc=$$?; tail -n 20 $(UNIT_DIR)/synth.log; \
 	$(RUN_CHECK) --step synth --record $(UNIT_DIR)/record.json \
 	  --log $(UNIT_DIR)/synth.log --exit-code $$rc \
 	  --summary $(UNIT_DIR)/summary.rpt
 	@cat $(UNIT_DIR)/summary.rpt
+
+# ============================================================================
+# Gate level
+# ============================================================================
+
+# The netlist runs with the PDK's cell models and the SRAM macro models,
+# from X. GATE_NETLIST can name a routed netlist of the small build instead.
+GATE_BUILD      := small
+GATE_DIR         = $(BUILD)/gate
+GATE_NETLIST    ?= $(BUILD)/synth/$(GATE_BUILD)/$(TOP).v
+GATE_TEST       := basic
+GATE_SEED       := 1
+GATE_RESET_TOP  := tb_reset_x
+GATE_RESET_LIST := dv/gate/tb_reset_x.f
+SRAM_MODELS     := rtl/common/macro_models/sw_sram_models.f
+PDK_CELL_MODELS  = $(PDK_CELLS)/verilog/sg13g2_udp.v $(PDK_CELLS)/verilog/sg13g2_stdcell.v
+
+# <run>:<test name in the PASSED line>
+GATE_RUNS := $(GATE_TEST):$(GATE_TEST) reset_x:reset_x reset_x_tap_first:reset_x
+
+$(BUILD)/synth/$(GATE_BUILD)/$(TOP).v:
+	$(MAKE) --no-print-directory synth-$(GATE_BUILD)
+
+gate: check-pdk $(GATE_NETLIST)
+	@rm -rf $(GATE_DIR) && mkdir -p $(GATE_DIR)
+	@printf '%s\n' +incdir+rtl rtl/sw_pkg.sv rtl/build/$(GATE_BUILD)/sw_build_pkg.sv \
+	  "-f $(SRAM_MODELS)" $(PDK_CELL_MODELS) $(GATE_NETLIST) > $(GATE_DIR)/netlist.f
+	$(MAKE) --no-print-directory -O -j2 $(foreach run,$(GATE_RUNS),$(GATE_DIR)/$(word 1,$(subst :, ,$(run))).rc)
+	@failed=0; \
+	for run in $(GATE_RUNS); do \
+	  name=$${run%%:*}; test=$${run#*:}; log=$(GATE_DIR)/$$name.log; \
+	  rc=$$(cat $(GATE_DIR)/$$name.rc 2>/dev/null || echo none); \
+	  if [ "$$rc" = 0 ] && grep -qx "TEST PASSED $$test" $$log; then result=pass; \
+	  else result=FAIL; failed=$$((failed + 1)); fi; \
+	  printf '%-20s %-6s exit %-5s %5s s  %s\n' $$name $$result $$rc \
+	    "$$(cat $(GATE_DIR)/$$name.time 2>/dev/null)" "$$(grep -m1 '^SUMMARY' $$log)"; \
+	done; \
+	echo "netlist $(GATE_NETLIST)"; \
+	echo "$$failed failed"; test $$failed -eq 0
+
+# $(call gate_rule,RUN,FILE_LISTS,TOP,PLUSARGS)
+define gate_rule
+$(GATE_DIR)/$(1).rc: FORCE
+	@rm -f $$@ $$(@:.rc=.log) $$(@:.rc=.time)
+	SECONDS=0; \
+	timeout $(TEST_TIMEOUT) $(call gate_sim_run,$(2),$(3),$(GATE_SEED),$(4)) \
+	  > $$(@:.rc=.log) 2>&1; echo $$$$? > $$@; echo $$$$SECONDS > $$(@:.rc=.time)
+endef
+
+$(eval $(call gate_rule,$(GATE_TEST),$(GATE_DIR)/netlist.f $(TB_LIST),$(TB_TOP),+TEST=$(GATE_TEST) +seed=$(GATE_SEED)))
+$(eval $(call gate_rule,reset_x,$(GATE_DIR)/netlist.f $(GATE_RESET_LIST),$(GATE_RESET_TOP),))
+$(eval $(call gate_rule,reset_x_tap_first,$(GATE_DIR)/netlist.f $(GATE_RESET_LIST),$(GATE_RESET_TOP),+TAP_FIRST))
+
+# ============================================================================
+# Equivalence
+# ============================================================================
+
+# Proves a synthesized or routed netlist equal to its RTL, for example
+# make equiv UNIT=sw_framer UNIT_LIST=rtl/framer/sw_framer.f \
+#   NETLIST=build/synth/unit_sw_framer/sw_framer.v STAGES=build/synth/unit_sw_framer/stages
+# The stages folder comes from synthesis run with SYNTH_STAGES=1.
+EQUIV_DIR = $(BUILD)/equiv/$(UNIT)-$(notdir $(basename $(UNIT_LIST)))
+
+equiv: check-pdk FORCE
+	@if [ -z "$(UNIT)" ] || [ ! -f "$(UNIT_LIST)" ] || [ ! -f "$(NETLIST)" ]; then \
+	  echo "equiv: set UNIT, UNIT_LIST and NETLIST, and STAGES to the stages folder" >&2; \
+	  exit 1; fi
+	@mkdir -p $(BUILD)/equiv
+	$(call equiv_run,$(UNIT_LIST),$(UNIT),$(NETLIST),$(STAGES),$(EQUIV_DIR)) \
+	  | tee $(EQUIV_DIR).txt
+
+# <unit>:<file list> of the large build
+EQUIV_UNITS := sw_framer:rtl/framer/sw_framer.f sw_regs:rtl/regs/sw_regs.f \
+  sw_axi_src:rtl/src/sw_src.f
+
+equiv-units: check-pdk FORCE
+	@failed=0; \
+	for entry in $(EQUIV_UNITS); do \
+	  unit=$${entry%%:*}; list=$${entry#*:}; out=$(BUILD)/synth/unit_$$unit; \
+	  $(MAKE) --no-print-directory SYNTH_STAGES=1 UNIT=$$unit UNIT_LIST=$$list synth-unit \
+	  && $(MAKE) --no-print-directory UNIT=$$unit UNIT_LIST=$$list \
+	       NETLIST=$$out/$$unit.v STAGES=$$out/stages equiv \
+	  || failed=$$((failed + 1)); \
+	done; \
+	echo "equiv-units: $$failed of $(words $(EQUIV_UNITS)) failed"; test $$failed -eq 0
 
 # ============================================================================
 # Later sign-off steps

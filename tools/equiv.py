@@ -182,7 +182,8 @@ def main():
         print(f"  {finding}")
     print(f"verdict            {report.get('verdict')} (exit {exit_code}, {seconds:.0f} s)")
     print(f"compare points     {comparison.get('compare_points_compared')} of "
-          f"{comparison.get('compare_points_comparable')}")
+          f"{comparison.get('compare_points_comparable')} ({counted.get('outputs_compared')} "
+          f"outputs, {counted.get('box_pins_compared')} macro pins)")
     print(f"registers          {counted.get('stores')}")
     print(f"claim              {report.get('claim')}")
     if report.get("why"):

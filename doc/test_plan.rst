@@ -808,7 +808,127 @@ that no run hit, with the reason found in the tests. Each is listed in
    * - ``c_run_waits_input``
      - No top-level test overruns a frame and then pauses its input, which the sequencer unit bench does (idle_after_overrun)
 
-6 Not Measured
+6 Gate-Level Simulation and Equivalence
+=======================================
+
+6.1 Gate-level runs
+-------------------
+
+``make gate`` runs the synthesized netlist of the small build
+(``build/synth/small/sw_psn.v``, from ``make synth-small``, which it calls
+when the netlist is missing) in the simulator. The netlist is read with the
+standard cell Verilog models of the PDK, with their timing checks off, and
+with the SRAM macro models of ``rtl/common/macro_models``. It runs in four
+states, so every flop of the netlist starts at X. ``GATE_NETLIST`` can name a
+routed netlist of the small build instead. The table lists the runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Run
+     - Top
+     - Check
+   * - ``basic``
+     - ``tb_psn``
+     - Top-level test ``basic``, seed 1, with the reference model and
+       scoreboard as in the RTL runs
+   * - ``reset_x``
+     - ``tb_reset_x``
+     - Control outputs known after reset, ``rst_n`` released first
+   * - ``reset_x_tap_first``
+     - ``tb_reset_x``
+     - The same, ``trst_n`` released first
+
+``tb_reset_x`` first checks that control outputs of the netlist are unknown
+while the clocks are stopped and no reset has been asserted, so that a run
+which did not start from X fails. It then asserts both resets, runs both
+clocks for 32 ``clk`` cycles and releases one reset at a falling edge of its
+clock. The other follows 600 ``clk`` cycles later. The inputs are held idle
+(APB4 idle, no beats, TMS high, zero responses), and the eFuse model of the
+top-level testbench serves the power-up load of a blank image. From the
+falling edge after the second rising edge of its clock, when the
+two-stage release synchronizer has released, each domain is checked at
+every falling edge of its clock until 4,000 ``clk`` cycles after both are
+running. A control output that is X or Z at any check fails the run. The
+checked outputs are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Domain
+     - Outputs
+   * - ``clk``
+     - ``irq``, ``pkt_out_valid``, ``apb_rsp.pready``, ``apb_rsp.pslverr``,
+       ``shift`` and ``capture_req`` of every ``core_req``, ``en`` and ``we``
+       of every ``mem_req``, ``row_en`` and ``col_en`` of every ``repair``,
+       ``fuse_req.read``, ``fuse_req.burn``, ``axi_req.arvalid``,
+       ``axi_req.rready``, ``repair_done``, ``repair_fail``
+   * - ``tck``
+     - ``tdo_en``
+
+The top-level testbench reaches into the design hierarchy nowhere, so it
+runs on the netlist unchanged and needs no define of its own. The gate-level
+runs lose the checks that live inside the RTL, because synthesis drops them.
+These are the concurrent assertions of the RTL modules and the code inside
+```ifndef SYNTHESIS`` blocks. The assertions of the testbench and of the SRAM
+macro models stay. The cover points of ``dv/coverage/sw_psn_cover.sv`` are
+bound to ``sw_psn`` only in the coverage build and are not part of any
+simulator run.
+
+6.2 Equivalence
+---------------
+
+``make equiv`` proves one netlist equal to its RTL with the equivalence
+checker. It takes the unit (``UNIT``), its RTL file list (``UNIT_LIST``),
+the synthesized or routed netlist (``NETLIST``) and the stages folder of the
+synthesis run behind it (``STAGES``, written when synthesis runs with
+``SYNTH_STAGES=1``). SRAM macros are compared at their pins. Both clocks are
+named where the unit has them, and with two clocks glitches and clock
+crossings are not checked. The proof is sequential and one-way: every
+power-up state of the netlist must act as some power-up state of the RTL.
+Where the RTL assigns X, the checker may take any value for it, and the
+verdict names those places. A run passes only when the checker proves every
+compare point. A difference, an undecided proof and a spent time budget all
+fail. ``make equiv-units`` synthesizes ``sw_framer``, ``sw_regs`` and
+``sw_axi_src`` of the large build alone with stages and proves each.
+
+6.3 Results
+-----------
+
+The table gives the results of the runs made for this release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Run
+     - Netlist
+     - Result
+     - Make target
+   * - ``basic`` on the netlist
+     - small build, 261,634 cells
+     - pass, 13,520 cycles, 39 egress frames
+     - ``make gate``
+   * - ``reset_x``, ``reset_x_tap_first``
+     - small build, 261,634 cells
+     - pass, no unknown control output
+     - ``make gate``
+   * - ``sw_framer``, large build
+     - 5,141 cells
+     - equivalent, 104 outputs
+     - ``make equiv-units``
+   * - ``sw_regs``, large build
+     - 2,896 cells
+     - equivalent, 159 outputs, one X constant in the RTL
+     - ``make equiv-units``
+   * - ``sw_axi_src``, large build
+     - 5,749 cells, two SRAM macros
+     - equivalent, 120 outputs and 316 macro input pins
+     - ``make equiv-units``
+
+7 Not Measured
 ==============
 
 The following was not measured by ``make coverage``:

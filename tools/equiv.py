@@ -129,40 +129,56 @@ def main():
     # Job file
     # ------------------------------------------------------------------------
 
-    lines = [
-        "input_paths:",
-        "  - ['in/ref.v', 'in/ref.v.boxes']",
-        "  - ['in/net.v', 'in/ref.v.boxes']",
-        f"verilog_design1_top: '{args.top}'",
-        f"verilog_design2_top: '{args.top}'",
-        f"liberty_files: {quoted(libraries)}",
-        "mode: replace",
-        f"golden_x: {'dont_care' if findings else 'free'}",
-        "coarse_cells: true",
-        f"clock: {quoted(clocks)}",
-    ]
-    # Several clocks need the control rule off, which leaves glitches and
-    # crossings unchecked.
-    if len(clocks) > 1:
-        lines.append("control_rule: off")
-    if args.stages:
-        lines.append("hints: ['in/stages']")
-    lines += [
-        f"budget_wall_s: {args.wall}",
-        f"threads: {args.threads}",
-        "report_json: report.json",
-        "log_file: eqcheck.log",
-    ]
-    with open(os.path.join(work, "job.yaml"), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
+    def job_lines(golden_x):
+        lines = [
+            "input_paths:",
+            "  - ['in/ref.v', 'in/ref.v.boxes']",
+            "  - ['in/net.v', 'in/ref.v.boxes']",
+            f"verilog_design1_top: '{args.top}'",
+            f"verilog_design2_top: '{args.top}'",
+            f"liberty_files: {quoted(libraries)}",
+            "mode: replace",
+            f"golden_x: {golden_x}",
+            "coarse_cells: true",
+            f"clock: {quoted(clocks)}",
+        ]
+        # Several clocks need the control rule off, which leaves glitches
+        # and crossings unchecked.
+        if len(clocks) > 1:
+            lines.append("control_rule: off")
+        if args.stages:
+            lines.append("hints: ['in/stages']")
+        lines += [
+            f"budget_wall_s: {args.wall}",
+            f"threads: {args.threads}",
+            "report_json: report.json",
+            "log_file: eqcheck.log",
+        ]
+        return lines
+
+    def prove(golden_x):
+        with open(os.path.join(work, "job.yaml"), "w") as handle:
+            handle.write("\n".join(job_lines(golden_x)) + "\n")
+        for name in ("report.json", "eqcheck.log"):
+            if os.path.exists(os.path.join(work, name)):
+                os.remove(os.path.join(work, name))
+        start = time.monotonic()
+        exit_code = run(["eqcheck", "--config", "job.yaml"],
+                        os.path.join(work, f"run_{golden_x}.log"), cwd=work)
+        return exit_code, time.monotonic() - start
 
     # ------------------------------------------------------------------------
     # Run and verdict
     # ------------------------------------------------------------------------
 
-    start = time.monotonic()
-    exit_code = run(["eqcheck", "--config", "job.yaml"], os.path.join(work, "run.log"), cwd=work)
-    seconds = time.monotonic() - start
+    # The netlist must first match whatever an x of the reference holds. Only
+    # where the reference has x and that proof fails is the x let take any
+    # value, as gatesyn help ref advises.
+    golden_x = "free"
+    exit_code, seconds = prove(golden_x)
+    if exit_code != 0 and findings:
+        golden_x = "dont_care"
+        exit_code, seconds = prove(golden_x)
 
     try:
         with open(os.path.join(work, "report.json")) as handle:
@@ -177,7 +193,7 @@ def main():
     print(f"stages             {args.stages or 'none'}")
     print(f"clocks             {' '.join(clocks)}")
     print(f"macros             {' '.join(macros) or 'none'}")
-    print(f"x findings         {len(findings)}")
+    print(f"x findings         {len(findings)}, golden_x {golden_x}")
     for finding in findings:
         print(f"  {finding}")
     print(f"verdict            {report.get('verdict')} (exit {exit_code}, {seconds:.0f} s)")

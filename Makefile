@@ -464,7 +464,12 @@ PDK_CELL_MODELS  = $(PDK_CELLS)/verilog/sg13g2_udp.v $(PDK_CELLS)/verilog/sg13g2
 # <run>:<test name in the PASSED line>
 GATE_RUNS := $(GATE_TEST):$(GATE_TEST) reset_x:reset_x reset_x_tap_first:reset_x
 
-$(BUILD)/synth/$(GATE_BUILD)/$(TOP).v:
+# The netlist is made again when the build's sources, constraints or
+# synthesis script are newer than it.
+GATE_SOURCES = $(call rtl_list,$(GATE_BUILD)) $(wildcard rtl/*.svh) $(SDC) tools/synth.tcl \
+  $(shell sed -n 's/^\(rtl\/[^[:space:]]*\.sv\)[[:space:]]*$$/\1/p' $(call rtl_list,$(GATE_BUILD)))
+
+$(BUILD)/synth/$(GATE_BUILD)/$(TOP).v: $(GATE_SOURCES)
 	$(MAKE) --no-print-directory synth-$(GATE_BUILD)
 
 gate: check-pdk $(GATE_NETLIST)

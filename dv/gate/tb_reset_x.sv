@@ -107,7 +107,7 @@ module tb_reset_x;
     end
   endfunction
 
-  // Every valid, ready, request, enable, capture and interrupt of the clk domain
+  // Every valid, ready, request, enable, select, capture and interrupt of clk
   function automatic void check_clk_domain(string phase);
     expect_known(irq, "irq", phase);
     expect_known(pkt_out_valid, "pkt_out_valid", phase);
@@ -120,6 +120,7 @@ module tb_reset_x;
     for (int m = 0; m < MEMS; m++) begin
       expect_known(mem_req[m].en, $sformatf("mem_req[%0d].en", m), phase);
       expect_known(mem_req[m].we, $sformatf("mem_req[%0d].we", m), phase);
+      expect_known(^mem_req[m].spare_sel, $sformatf("mem_req[%0d].spare_sel", m), phase);
       for (int s = 0; s < SW_SPARES; s++) begin
         expect_known(repair[m].row_en[s], $sformatf("repair[%0d].row_en[%0d]", m, s), phase);
         expect_known(repair[m].col_en[s], $sformatf("repair[%0d].col_en[%0d]", m, s), phase);

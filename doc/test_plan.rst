@@ -861,8 +861,8 @@ checked outputs are listed below.
      - Outputs
    * - ``clk``
      - ``irq``, ``pkt_out_valid``, ``apb_rsp.pready``, ``apb_rsp.pslverr``,
-       ``shift`` and ``capture_req`` of every ``core_req``, ``en`` and ``we``
-       of every ``mem_req``, ``row_en`` and ``col_en`` of every ``repair``,
+       ``shift`` and ``capture_req`` of every ``core_req``, ``en``, ``we``
+       and ``spare_sel`` of every ``mem_req``, ``row_en`` and ``col_en`` of every ``repair``,
        ``fuse_req.read``, ``fuse_req.burn``, ``axi_req.arvalid``,
        ``axi_req.rready``, ``repair_done``, ``repair_fail``
    * - ``tck``
@@ -888,9 +888,10 @@ synthesis run behind it (``STAGES``, written when synthesis runs with
 named where the unit has them, and with two clocks glitches and clock
 crossings are not checked. The proof is sequential and one-way: every
 power-up state of the netlist must act as some power-up state of the RTL.
-Where the RTL assigns X, the checker may take any value for it, and the
-verdict names those places. A run passes only when the checker proves every
-compare point. A difference, an undecided proof and a spent time budget all
+The netlist must match the RTL whatever value an X of the RTL holds. Only
+where the RTL has X and that proof fails is a second proof made in which the
+X may take any value, and the verdict says which proof passed. A run passes
+only when the checker proves every compare point. A difference, an undecided proof and a spent time budget all
 fail. ``make equiv-units`` synthesizes ``sw_framer``, ``sw_regs`` and
 ``sw_axi_src`` of the large build alone with stages and proves each.
 
@@ -921,7 +922,7 @@ The table gives the results of the runs made for this release.
      - ``make equiv-units``
    * - ``sw_regs``, large build
      - 2,896 cells
-     - equivalent, 159 outputs, one X constant in the RTL
+     - equivalent, 159 outputs, with its one X constant held free
      - ``make equiv-units``
    * - ``sw_axi_src``, large build
      - 5,749 cells, two SRAM macros

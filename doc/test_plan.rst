@@ -916,6 +916,10 @@ The table gives the results of the runs made for this release.
      - small build, 261,634 cells
      - pass, no unknown control output
      - ``make gate``
+   * - ``sw_psn``, small build whole
+     - 261,634 cells, 14 SRAM macros
+     - equivalent, 2,293 outputs and 2,548 macro input pins, 279 s, 3.9 GB
+     - ``make equiv`` after ``make synth-small SYNTH_STAGES=1``
    * - ``sw_framer``, large build
      - 5,141 cells
      - equivalent, 104 outputs

@@ -509,8 +509,9 @@ $(eval $(call gate_rule,reset_x_tap_first,$(GATE_DIR)/netlist.f $(GATE_RESET_LIS
 # Proves a synthesized or routed netlist equal to its RTL, for example
 # make equiv UNIT=sw_framer UNIT_LIST=rtl/framer/sw_framer.f \
 #   NETLIST=build/synth/unit_sw_framer/sw_framer.v STAGES=build/synth/unit_sw_framer/stages
-# The stages folder comes from synthesis run with SYNTH_STAGES=1.
-EQUIV_DIR = $(BUILD)/equiv/$(UNIT)-$(notdir $(basename $(UNIT_LIST)))
+# The stages folder comes from synthesis run with SYNTH_STAGES=1. Set
+# EQUIV_DIR to keep the runs of two netlists of one unit apart.
+EQUIV_DIR ?= $(BUILD)/equiv/$(UNIT)-$(notdir $(basename $(UNIT_LIST)))
 
 equiv: check-pdk FORCE
 	@if [ -z "$(UNIT)" ] || [ ! -f "$(UNIT_LIST)" ] || [ ! -f "$(NETLIST)" ]; then \

@@ -96,7 +96,7 @@ help:
 	@echo "  pnr         place and route (not implemented yet)"
 	@echo "  gate        run the small build's netlist: one top-level test and the reset test from X"
 	@echo "  equiv       prove NETLIST of UNIT from UNIT_LIST equal to the RTL, guided by STAGES"
-	@echo "  equiv-units synthesize and prove sw_framer, sw_regs and sw_axi_src of the large build"
+	@echo "  equiv-units synthesize and prove each unit of the large build but sw_tap_cfg alone"
 	@echo "  versions    print the version of every tool"
 	@echo "  clean       remove $(BUILD)/"
 	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT)"
@@ -521,9 +521,13 @@ equiv: check-pdk FORCE
 	$(call equiv_run,$(UNIT_LIST),$(UNIT),$(NETLIST),$(STAGES),$(EQUIV_DIR)) \
 	  | tee $(EQUIV_DIR).txt
 
-# <unit>:<file list> of the large build
+# <unit>:<file list> of the large build. sw_tap_cfg is left out because the
+# unit constraints have no tck, which fails its synthesis check.
 EQUIV_UNITS := sw_framer:rtl/framer/sw_framer.f sw_regs:rtl/regs/sw_regs.f \
-  sw_axi_src:rtl/src/sw_src.f
+  sw_axi_src:rtl/src/sw_src.f sw_node:rtl/node/sw_node.f \
+  sw_shift_seq:rtl/sched/sw_shift_seq.f sw_slot_sched:rtl/sched/sw_slot_sched.f \
+  sw_egress:rtl/egress/sw_egress.f sw_bist_group:rtl/bist/sw_bist.f \
+  sw_repair_chain:rtl/bist/sw_repair_chain.f sw_fuse_ctrl:rtl/fuse/sw_fuse.f
 
 equiv-units: check-pdk FORCE
 	@failed=0; \

@@ -892,13 +892,18 @@ The netlist must match the RTL whatever value an X of the RTL holds. Only
 where the RTL has X and that proof fails is a second proof made in which the
 X may take any value, and the verdict says which proof passed. A run passes
 only when the checker proves every compare point. A difference, an undecided proof and a spent time budget all
-fail. ``make equiv-units`` synthesizes ``sw_framer``, ``sw_regs`` and
-``sw_axi_src`` of the large build alone with stages and proves each.
+fail. ``make equiv-units`` synthesizes each unit of the large build alone
+with stages and proves it, except ``sw_tap_cfg``. The unit constraints have
+no ``tck`` clock, so synthesis of that unit alone fails its constraint
+check. The top-level glue of the large build and the connection of its units
+are proved by no run.
 
 6.3 Results
 -----------
 
-The table gives the results of the runs made for this release.
+The table gives the results of the runs made for this release. All were made
+on synthesized netlists. No routed netlist has yet been proved or run at gate
+level, and the large build has not been proved whole.
 
 .. list-table::
    :header-rows: 1
@@ -920,18 +925,74 @@ The table gives the results of the runs made for this release.
      - 261,634 cells, 14 SRAM macros
      - equivalent, 2,293 outputs and 2,548 macro input pins, 279 s, 3.9 GB
      - ``make equiv`` after ``make synth-small SYNTH_STAGES=1``
-   * - ``sw_framer``, large build
-     - 5,141 cells
-     - equivalent, 104 outputs
+   * - Units of the large build, each alone
+     - see the table below
+     - each equivalent
      - ``make equiv-units``
-   * - ``sw_regs``, large build
-     - 2,896 cells
-     - equivalent, 159 outputs, with its one X constant held free
-     - ``make equiv-units``
-   * - ``sw_axi_src``, large build
-     - 5,749 cells, two SRAM macros
-     - equivalent, 120 outputs and 316 macro input pins
-     - ``make equiv-units``
+
+The table gives each unit of the large build proved by ``make equiv-units``,
+with the compare points of its outputs and of the input pins of its SRAM
+macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Unit
+     - Cells
+     - Outputs
+     - Macro pins
+     - Proof (s)
+   * - ``sw_framer``
+     - 5,141
+     - 104
+     - 0
+     - 10
+   * - ``sw_regs``
+     - 2,896
+     - 159
+     - 0
+     - 3
+   * - ``sw_axi_src``
+     - 5,749
+     - 120
+     - 316
+     - 7
+   * - ``sw_node``
+     - 42,063
+     - 233
+     - 0
+     - 24
+   * - ``sw_shift_seq``
+     - 46,886
+     - 267
+     - 2,564
+     - 43
+   * - ``sw_slot_sched``
+     - 21,339
+     - 2,158
+     - 0
+     - 18
+   * - ``sw_egress``
+     - 38,598
+     - 90
+     - 872
+     - 19
+   * - ``sw_bist_group``
+     - 12,711
+     - 1,095
+     - 0
+     - 11
+   * - ``sw_repair_chain``
+     - 5,395
+     - 918
+     - 0
+     - 3
+   * - ``sw_fuse_ctrl``
+     - 20,283
+     - 142
+     - 0
+     - 19
 
 7 Not Measured
 ==============

@@ -111,6 +111,12 @@ behind each step, and their versions, are listed in `tools/README.rst`.
 | `make synth`      | Full-size synthesis of both builds at the slow corner      | no    |
 | `make synth-unit` | Synthesis of one unit alone (`UNIT`, `UNIT_LIST`) at the slow corner | no |
 | `make pnr`        | Layout (not implemented)                                   | no    |
+| `make gate`       | Small-build netlist in the simulator from X: the test `basic` and the reset test from X | no |
+| `make equiv`      | Equivalence of one netlist (`UNIT`, `UNIT_LIST`, `NETLIST`, `STAGES`) with its RTL | no |
+| `make equiv-units` | Synthesis and equivalence of each large-build unit alone, except `sw_tap_cfg` | no |
+
+Synthesis with `SYNTH_STAGES=1` also writes the stages folder that guides
+the equivalence check.
 
 Runs listed in `dv/known_failures.list` are reported apart and do not fail
 `make test`.
@@ -133,6 +139,10 @@ requirements are shown beside the figure.
 | Scan node cells, large build (48 nodes) | 2,044,718, from 3,068,096 before the response path change | | `make synth-large` |
 | RTL line and branch coverage, small build | 98.9 % of lines, 98.8 % of branches after exclusions, 41 of 49 cover points hit | 90 % each, every cover point | `make coverage` |
 | Mutants (30 drawn) | 26 killed, 2 proved equivalent, 2 waived | every mutant killed or proved, at most 2 waived | `make mutants` |
+| Gate-level test `basic`, small-build netlist | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
+| Control outputs after reset from X, small-build netlist | none unknown, with either reset released first | every control output known | `make gate` |
+| Equivalence of the synthesized small build with its RTL | equivalent, 2,293 outputs and 2,548 macro pins, 279 s | equal | `make equiv` |
+| Equivalence of synthesized large-build units with their RTL | 10 of 10 equivalent | equal | `make equiv-units` |
 | Formal proofs | framer relock to depth 42 and slot bit accounting to depth 15, both pass | | `make formal` |
 
 The campaign counts a frame as flagged when its record reports CRCE or ADOPT,
@@ -151,8 +161,11 @@ check, or a weakness found by a probe or by reasoning.
    controller's CRC, the
    source's burst address and length, the register counters, the analysis
    subset and the framer's width select were fixed in this release.
-2. Layout (`make pnr`), hold timing, the fast corner, the equivalence check
-   of netlists and gate-level simulation are not implemented or run.
+2. Layout (`make pnr`), hold timing and the fast corner are not
+   implemented or run. No routed netlist has been proved equal to its RTL
+   or simulated at gate level. The large build is proved unit by unit only
+   (`make equiv-units`), which leaves its top-level glue unproved, and
+   `sw_tap_cfg` is left out because the unit constraints lack `tck`.
 3. The node's cell count fell by a third, not by half as the response path
    change set out to do: 220,667 to 141,206 cells for the six nodes of the
    small build and 3,068,096 to 2,044,718 cells for the 48 of the large
@@ -252,3 +265,12 @@ check, or a weakness found by a probe or by reasoning.
 25. The simulator once stopped a top-level run (`reset_mid_frame`, large
     build) with an internal fault and ran into the wall-clock limit. A rerun
     of the same run passed.
+26. Gate-level simulation (`make gate`) runs one top-level test (`basic`,
+    seed 1) at zero delay on the small build. The assertions inside the RTL
+    modules are removed by synthesis and do not run there.
+27. The reset test from X holds every input idle and known and checks the
+    control outputs only, for 4,000 `clk` cycles after release.
+28. With two clocks the equivalence check runs with its control rule off,
+    so glitches on clocks and resets and clock crossings are not checked.
+    Every proof is one-way (each power-up of the netlist acts as one of the
+    RTL), with registers free rather than paired (`make equiv`).

@@ -29,5 +29,6 @@ package sw_tb_pkg;
   `include "tb_fuse_tests.svh"
   `include "tb_guard_tests.svh"
   `include "tb_resp_tests.svh"
+  `include "tb_cover_tests.svh"
 
 endpackage

@@ -185,6 +185,7 @@ class tb_scoreboard;
     while (observed_records.size() > 0 && model.records.size() > 0) begin
       bit [31:0] seen = observed_records.pop_front();
       tb_record expected = model.records.pop_front();
+      if (expected.compare_fail_open) expected.compare_fail = seen[19];
       if (debug)
         $display("[%0t] RECORD seen %s, model %s", $time, decode_record(seen), expected.describe());
       if ((seen & 32'h07FF_FF00) != expected.header_bits())
@@ -292,6 +293,11 @@ class tb_env;
   int flush_sources[int];
   int commits;
 
+  // Driven beats reach the model this many cycles late, so that a test can
+  // still tell it of a register write that raced with a header
+  int model_lag;
+  tb_sent_t lagging[$];
+
   function new(virtual sw_tb_if vif, string test_name, int seed, virtual sw_tap_if tap_vif = null);
     tb_rng gen_rng;
     tb_rng core_rng;
@@ -326,8 +332,9 @@ class tb_env;
     monitor.step();
     prior = driver.sent.size();
     driver.step();
-    if (driver.sent.size() > prior) begin
-      tb_sent_t item = driver.sent.pop_back();
+    if (driver.sent.size() > prior) lagging.push_back(driver.sent.pop_back());
+    while (lagging.size() > 0 && driver.cycle - lagging[0].cycle >= model_lag) begin
+      tb_sent_t item = lagging.pop_front();
       model.push_beat(item.data, item.frame_id, item.index, item.cycle);
     end
     source.step();
@@ -481,7 +488,8 @@ class tb_env;
     while (still < quiet) begin
       int prior = monitor.beats.size() + board.event_pos;
       @(negedge vif.clk);
-      if (monitor.beats.size() + board.event_pos == prior && board.idle()) still++;
+      if (monitor.beats.size() + board.event_pos == prior && board.idle() && lagging.size() == 0)
+        still++;
       else still = 0;
     end
   endtask
@@ -511,6 +519,7 @@ class tb_env;
     @(negedge vif.clk);
     vif.rst_n = 0;
     driver.flush();
+    lagging.delete();
     if (probe_apb) begin
       vif.apb_req.psel = 1;
       vif.apb_req.penable = 0;

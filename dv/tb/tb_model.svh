@@ -49,6 +49,8 @@ class tb_record;
   int capture;
   int source;
   bit flush;
+  // CMPF is taken as seen, where a node clear raced the commit
+  bit compare_fail_open;
 
   // Status header bits 26:8 with RV set
   function bit [31:0] header_bits();
@@ -136,6 +138,7 @@ class tb_model;
   bit open_copy;
   bit open_copy_bank;
   longint hunt_start;
+  int delivered_end;
 
   // Second tracker while a provisional frame runs
   bit second_active;
@@ -205,10 +208,11 @@ class tb_model;
     return versions[0];
   endfunction
 
-  function void set_bank(int index, tb_bank bank);
+  // A version takes effect at the next beat, or at an earlier one not yet received
+  function void set_bank(int index, tb_bank bank, int beat = -1);
     tb_cfg_version last = versions[$];
     tb_cfg_version version = new();
-    version.tag = in_beats.size();
+    version.tag = (beat < 0) ? in_beats.size() : beat;
     version.bank[0] = last.bank[0];
     version.bank[1] = last.bank[1];
     version.bank[index] = bank.copy();
@@ -313,6 +317,7 @@ class tb_model;
     hunt_limit = 65536;
     in_adopt = 0;
     has_ref = 0;
+    delivered_end = 0;
     open_copy = 0;
     second_active = 0;
     events.delete();
@@ -464,6 +469,16 @@ class tb_model;
     while (hunt_pos + 2 * FIELD_BEATS - 1 <= beat) begin
       if (candidate(hunt_pos, 0, 0, 1, frame)) begin
         hunt_pos++;
+        // A frame whose first beats went out inside a failed frame can only be adopted
+        if (frame.start < delivered_end) begin
+          frame.miss_unknown = !has_ref;
+          frame.miss = has_ref ? int'(8'(frame.seq - ref_seq - 1)) : 0;
+          current = frame;
+          in_adopt = 1;
+          mode = FR_FRAME;
+          track_open_copy(frame);
+          return;
+        end
         start_frame(frame, 1);
         return;
       end
@@ -532,6 +547,7 @@ class tb_model;
     end
     current.crc_ok = good;
     events.push_back(current);
+    delivered_end = current.stop;
     if (current.prov && !good) begin
       if (second_active && second_mode == FR_FRAME && second_frame.stop - 1 > beat) begin
         tb_fevent adopted = second_frame;

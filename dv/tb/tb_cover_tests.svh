@@ -19,6 +19,7 @@ class tb_cover_tests extends tb_resp_tests;
       "irq_set_and_clear": irq_set_and_clear();
       "bank_write_at_accept": bank_write_at_accept();
       "clear_with_commit": clear_with_commit();
+      "record_queue_overflow": record_queue_overflow();
       default: super.run(name);
     endcase
   endtask
@@ -449,6 +450,83 @@ class tb_cover_tests extends tb_resp_tests;
              kept);
     if (kept[0] == 2 || kept[steps-1] != 2)
       log.error($sformatf("%s: the sweep did not start before the commit and end after it", what));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 6 Records dropped at a full record queue
+  // --------------------------------------------------------------------------
+
+  // As resp_record_queue_full, but the empty frames follow one another without pacing, so
+  // more than 16 final records wait. A record may be missing only where the bound held 16
+  // or more as its frame's CRC beat was driven, and the records seen keep the model's order.
+  task automatic record_queue_overflow();
+    tb_bank bank = packet_w_bank(0);
+    int length = 200;
+    int counts[$] = '{length};
+    int lead = (W == 32) ? 4 : 5;
+    tb_frame frames[$];
+    int peak = 0;
+    bit [31:0] value;
+    string what = "overflowing record queue";
+    bank.pattern_length = length;
+    power_up();
+    use_marker();
+    slowest_ack(bank);
+    set_lengths(bank, 40, 15);
+    env.set_chain(0, 0, length);
+    write_lengths(bank);
+    env.program_bank(0, bank);
+
+    for (int round = 0; round < 3; round++) begin
+      tb_frame empties[$];
+      int next = 0;
+      for (int p = 0; p < lead; p++) queue_pattern(0, counts, 0, frames);
+      for (int i = 0; i < 60; i++) begin
+        tb_frame frame = env.gen.empty_frame(0, env.shadow[0]);
+        empties.push_back(frame);
+        sent[frame.id] = frame;
+        env.stream.add_frame(frame, 0);
+      end
+      env.register_frames(empties);
+      env.send();
+
+      // The bound as each empty frame's CRC beat is driven
+      while (next < empties.size()) begin
+        @(negedge env.vif.clk);
+        while (next < empties.size() && env.driver.last_cycle.exists(empties[next].id) &&
+               env.driver.last_cycle[empties[next].id] - env.driver.first_cycle[empties[next].id] + 1
+               == empties[next].beats.size()) begin
+          if (records_waiting() > peak) peak = records_waiting();
+          if (records_waiting() >= 16) env.board.may_drop[empties[next].id] = 1;
+          next++;
+        end
+      end
+      env.stream.add_idle(lead * CAPTURE_BUDGET);
+      env.drain(200);
+    end
+    env.flush();
+    env.board.final_check(2, env.flush_sources);
+
+    // REC_OVF in STATUS and IRQ_STATUS, and on irq, exactly when a record was dropped
+    $display("RECORDS: at most %0d records waited by the bound, %0d dropped", peak,
+             env.board.dropped.size());
+    if (env.board.dropped.size() == 0)
+      log.error($sformatf("%s: no record was dropped (bound %0d)", what, peak));
+    env.apb.read(REG_STATUS, value);
+    if (value[4] != (env.board.dropped.size() > 0))
+      log.error($sformatf("%s: STATUS.REC_OVF %0b", what, value[4]));
+    env.apb.read(REG_IRQ_STATUS, value);
+    if (value[6] != (env.board.dropped.size() > 0))
+      log.error($sformatf("%s: IRQ_STATUS.REC_OVF %0b", what, value[6]));
+    if (env.vif.irq !== 1'b1) log.error($sformatf("%s: irq low with REC_OVF", what));
+
+    // The clears leave the registers as the model holds them
+    env.apb.write(REG_CTRL, 1);
+    env.model.clear_counters();
+    env.apb.write(REG_IRQ_STATUS, 32'h40);
+    env.apb.check(REG_STATUS, 0, {what, ": STATUS.REC_OVF after CLR_COUNTERS"}, 32'h10);
+    env.check_registers();
+    expect_all_sent(what);
   endtask
 
 endclass

@@ -44,6 +44,9 @@ class tb_scoreboard;
   bit [31:0] last_record_header;
   bit record_seen;
   tb_record matched[$];
+  // Frames whose record a test allows the egress to drop at a full record queue
+  bit may_drop[int];
+  tb_record dropped[$];
   int frames_checked;
   int egress_errors;
   bit debug;
@@ -186,6 +189,11 @@ class tb_scoreboard;
       bit [31:0] seen = observed_records.pop_front();
       tb_record expected = model.records.pop_front();
       if (expected.compare_fail_open) expected.compare_fail = seen[19];
+      while ((seen & 32'h07FF_FF00) != expected.header_bits() && may_drop.exists(expected.source) &&
+             model.records.size() > 0) begin
+        dropped.push_back(expected);
+        expected = model.records.pop_front();
+      end
       if (debug)
         $display("[%0t] RECORD seen %s, model %s", $time, decode_record(seen), expected.describe());
       if ((seen & 32'h07FF_FF00) != expected.header_bits())

@@ -212,38 +212,48 @@ class tb_resp_tests extends tb_guard_tests;
   // 3 Overrun inside a pattern, then clean patterns
   // --------------------------------------------------------------------------
 
-  // Single-frame patterns at P = W with no idle beats fill the stimulus FIFO one capture
-  // window at a time, and the frame after the window that fills it is hit. Each round sends
-  // one more of them ahead of a two-frame pattern, so that one round hits its first frame.
-  // One core lowers capture_ack late to lengthen the windows, as the small build drains
-  // twelve beats of frame overhead between patterns.
+  // At P = W the backlog left by a capture window drains only in non-payload cycles, so
+  // single-frame patterns without idle beats fill the stimulus FIFO one capture window at a
+  // time, and the frame that arrives in the window that fills it is hit. The patterns are
+  // longer than the FIFO plus a window, so the capture ahead of each LAST frame has ended
+  // when it arrives and every window is taken. Each round sends one more of them ahead of
+  // a two-frame pattern, so that one round hits its first frame. One core lowers
+  // capture_ack late to lengthen the windows. The input pauses late in that frame until the
+  // backlog has drained, so the run of an overrun frame catches up with its input.
   task automatic overrun_mid_pattern(bit compare);
     tb_bank bank = packet_w_bank(compare);
+    int length = 200;
+    int pause_at = 150;
+    int pause = 300;
     int slow_node = compare && W == 8 ? 1 : 2;
-    int first_round = (W == 32) ? 0 : 8;
-    int last_round = (W == 32) ? 5 : 18;
+    int first_round = (W == 32) ? 1 : 6;
+    int last_round = (W == 32) ? 7 : 24;
     tb_frame clean[$];
     tb_frame in_time[$];
     tb_frame frames[$];
     int counts[$];
     int middle = 0;
     string what = compare ? "overrun in compare mode" : "overrun in stream mode";
+    bank.pattern_length = length;
     power_up();
     use_marker();
     slowest_ack(bank);
     env.cores.mode[slow_node] = ACK_LATE_FALL;
     env.model.check_truth = 1;
     set_lengths(bank, 40, 15);
-    env.set_chain(0, 0, 40);
+    env.set_chain(0, 0, length);
     write_lengths(bank);
     env.program_bank(0, bank);
 
+    // The idle beats after the two-frame pattern drain a full FIFO and a window
     for (int round = first_round; round <= last_round; round++) begin
-      counts = '{40};
+      counts = '{length};
       for (int p = 0; p < round; p++) queue_pattern(0, counts, 0, frames);
-      counts = '{30, 10};
-      queue_pattern(0, counts, 2 * CAPTURE_BUDGET, frames);
-      counts = '{20, 20};
+      counts = '{length - 10, 10};
+      queue_pattern(0, counts, 128 + 2 * CAPTURE_BUDGET, frames);
+      env.stream.items[env.stream.frame_start[frames[0].id] + 2 * FIELD_BEATS + pause_at].idle =
+          pause;
+      counts = '{length / 2, length / 2};
       queue_pattern(0, counts, CAPTURE_BUDGET, frames);
       foreach (frames[i]) clean.push_back(frames[i]);
     end
@@ -254,7 +264,7 @@ class tb_resp_tests extends tb_guard_tests;
     env.cores.mode[slow_node] = ACK_FIXED;
     env.model.core_mode[slow_node] = ACK_FIXED;
     for (int p = 0; p < 3; p++) begin
-      counts = '{20, 20};
+      counts = '{length / 2, length / 2};
       queue_pattern(0, counts, CAPTURE_BUDGET, frames);
       foreach (frames[i]) in_time.push_back(frames[i]);
     end
@@ -425,7 +435,8 @@ class tb_resp_tests extends tb_guard_tests;
     return env.model.events.size() - records_sent();
   endfunction
 
-  // Empty frames queue behind capture windows, each sent only while the bound allows it.
+  // Long patterns at P = W without idle beats leave a stimulus backlog of several capture
+  // windows, and empty frames queue behind it, each sent only while the bound allows it.
   // In the large build a frame may take the bound to 17. A design that makes a record
   // final three or more cycles after its CRC beat has sent another header by then, as the
   // egress sends one header every three beats, so at most 16 final records ever wait. The
@@ -433,22 +444,23 @@ class tb_resp_tests extends tb_guard_tests;
   // sends a header every twelve beats, so its bound stays at 16.
   task automatic record_queue_full();
     tb_bank bank = packet_w_bank(0);
-    int counts[$] = '{1};
-    int lead = (W == 32) ? 1 : 40;
+    int length = 200;
+    int counts[$] = '{length};
+    int lead = (W == 32) ? 2 : 5;
     int cap = (W == 32) ? 17 : 16;
     tb_frame frames[$];
     int corrupted[int];
     int peak = 0;
     int waited;
     string what = "full record queue";
-    bank.pattern_length = 1;
+    bank.pattern_length = length;
     power_up();
     // The lead patterns break the idle-beat rule, so their captures may be
     // overrun and the marker chain shows which packets were shifted
     use_marker();
     slowest_ack(bank);
-    set_lengths(bank, 1, 0);
-    env.set_chain(0, 0, 1);
+    set_lengths(bank, 40, 15);
+    env.set_chain(0, 0, length);
     write_lengths(bank);
     env.program_bank(0, bank);
     queue_pattern(0, counts, CAPTURE_BUDGET, frames);
@@ -458,7 +470,7 @@ class tb_resp_tests extends tb_guard_tests;
     for (int round = 0; round < 6; round++) begin
       int delay = round % 3;
 
-      // One-packet patterns whose capture windows hold the egress back
+      // Patterns whose capture windows hold the egress back
       for (int p = 0; p < lead; p++) queue_pattern(0, counts, 0, frames);
       env.send();
 

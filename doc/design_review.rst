@@ -193,8 +193,7 @@ from the cases below.
      - Node unit testbench (shifted flags, boundary beats), sequencer unit
        testbench (``skip_after_queued_beats``). ``resp_overrun_stream`` and
        ``resp_overrun_compare`` check skipped packets bit by bit at the top
-       level, but only at the last beat of a LAST frame, because their
-       stimulus no longer overruns a frame inside a pattern (known failure)
+       level, in a frame inside a pattern, on both builds
    * - RS-1
      - A skip range left the skip list after the first released beat that
        touched its last packet. At P = 4,096 with an overrun at beat 228 of a
@@ -212,7 +211,9 @@ from the cases below.
      - High
      - The read side expands a run beat only after the ingest has written
        that payload beat. One arrival counter covers the frame at the ingest.
-     - Sequencer unit testbench (``idle_after_overrun``), both builds
+     - Sequencer unit testbench (``idle_after_overrun``), both builds.
+       ``resp_overrun_stream`` and ``resp_overrun_compare`` pause the input
+       inside an overrun frame at the top level.
    * - RS-3
      - A long fully overrun frame waited for its single control item at the
        frame's end, so all of its payload filled the replay queue (COUNT 500

@@ -98,16 +98,18 @@ Interface Specification.
      - ``framer``, ``seq``, ``node``
      - ``c_pair_with_end``, ``c_capture``
    * - Compare mode, fail counts and fail log (8.2, 9)
-     - ``compare``, ``dr4_last_packet``
+     - ``compare``, ``dr4_last_packet``, ``clear_with_commit``
      - ``node``
      - ``c_fail_log_full``, ``c_clear_with_commit``
    * - Egress frames, status header and records (10)
      - ``basic``, ``review_b``, ``random``, ``resp_window_3w2``,
-       ``resp_window_pmax``, ``resp_one_packet``, ``resp_record_queue_full``
+       ``resp_window_pmax``, ``resp_one_packet``, ``resp_record_queue_full``,
+       ``record_queue_overflow``
      - ``egress``
      - ``c_end_held_by_egress``, ``c_record_queue_full``
    * - Slot map banks, validation and banks in use (5)
-     - ``join_leave``, ``bank_errors``, ``resp_join_3w2``, ``resp_join_pmax``
+     - ``join_leave``, ``bank_errors``, ``resp_join_3w2``, ``resp_join_pmax``,
+       ``bank_write_at_accept``
      - ``regs``, ``sched``
      - ``c_bank_write_in_use``, ``c_bank_write_at_accept``,
        ``c_commit_refused``, ``c_bank_err_plen``, ``c_bank_err_patlen``,
@@ -120,7 +122,7 @@ Interface Specification.
      - ``c_lock_loss``, ``c_header_reject``, ``c_hunt_expired``
    * - Provisional frames and adoption (6.4)
      - ``false_sync_relock``, ``false_sync_every``, ``review_a``,
-       ``campaign``
+       ``campaign``, ``prov_fail_hunt``, ``hunt_adopt``
      - ``framer``
      - ``c_prov_pass``, ``c_prov_fail_hunt``, ``c_prov_fail_adopt``,
        ``c_hunt_adopt``, ``c_adopt_pass``
@@ -152,7 +154,8 @@ Interface Specification.
      - every unit run
      - ``c_mailbox_reset_capture``, ``c_mailbox_lost``
    * - Concurrent access and registers (12, 13)
-     - ``bank_errors``, ``tap_apb_same_reg``
+     - ``bank_errors``, ``tap_apb_same_reg``, ``irq_set_and_clear``,
+       ``bank_write_at_accept``, ``clear_with_commit``
      - ``regs``
      - ``c_apb_and_tap``, ``c_irq_set_and_clear``
    * - TAP and configuration network (14)
@@ -203,10 +206,14 @@ exactly one status header. The table lists the stimulus of each.
        them, and one-packet patterns, each with T_W idle beats after the
        LAST frame
    * - ``resp_overrun_stream``, ``resp_overrun_compare``
-     - Single-frame patterns at P = W without idle beats ahead of a two-frame
-       pattern, with one core lowering ``capture_ack`` after T_TO, then
-       patterns that keep the idle-beat rule. Packets left unshifted are
-       found by a marker chain and checked bit by bit.
+     - Rounds of 200-packet single-frame patterns at P = W without idle beats
+       ahead of a two-frame pattern, one more in each round (1 to 7 in the
+       large build, 6 to 24 in the small build), with one core lowering
+       ``capture_ack`` after T_TO, then patterns that keep the idle-beat
+       rule. The input pauses for 300 cycles 150 beats into the first frame
+       of the two-frame pattern. Packets left unshifted are found by a marker
+       chain and checked bit by bit. At least one frame that is not the last
+       of its pattern must report OVR.
    * - ``resp_join_3w2``, ``resp_join_pmax``
      - Patterns that alternate between the banks without idle beats, with
        nodes joining, leaving and moving offset, and bank 0 rewritten while
@@ -216,16 +223,21 @@ exactly one status header. The table lists the stimulus of each.
        beats owed and patterns that keep the rule. Every burst frame must be
        captured or reported with OVR.
    * - ``resp_record_queue_full``
-     - Empty frames, a fifth of them with CRC errors, queued behind capture
-       windows and paced so that at most 16 final records can wait (17 in
-       the large build for a record that becomes final three or more cycles
-       after its CRC beat)
+     - Six rounds of 200-packet patterns at P = W without idle beats (two in
+       the large build, five in the small build), then 30 empty frames, a
+       fifth of them with CRC errors, paced so that at most 16 final records
+       can wait (17 in the large build for a record that becomes final three
+       or more cycles after its CRC beat). The bound must reach 16.
 
 ``resp_short_frames_stall`` fails on the large build and is listed in
-``dv/known_failures.list``. ``resp_record_queue_full`` passes on both builds
-and has not been seen to place a record at a full record queue in the cycle
-of a header, because the time from a CRC beat to its record becoming final is
-not specified and is not measured at the ports.
+``dv/known_failures.list``. ``resp_record_queue_full`` fails on the small
+build and is listed there as well. Its bound reaches 7 records, because an
+empty frame takes 12 beats, so 16 waiting records need the egress to lag by
+about 200 cycles, and the stimulus backlog that holds the egress back stays
+below the 128-beat FIFO. On the large build the bound reaches 17, but the
+test cannot show that a record met a full record queue in the cycle of a
+header, because the time from a CRC beat to its record becoming final is not
+specified and is not measured at the ports.
 
 The efficiency target and the bit-error campaign are measured by
 ``make efficiency`` and ``make campaign`` on the large build. The repair rate
@@ -509,6 +521,72 @@ miscorrected to a data word in copy B is skipped, so its insertion is lost
 without ``repair_fail``. The reference loader, which follows the load rules
 as written, loses it too.
 
+2.3 Races and Framer Corners
+----------------------------
+
+Some cover points need two events in one cycle, or a frame that begins
+inside another. The tests of this section reach them from the ports. A race
+is swept one cycle at a time across the moment that it targets, with the same
+traffic in every step, so that one step lands in that cycle. The reference
+model cannot know in which cycle a register write takes effect, so the test
+gives it the outcome seen at the ports (PSLVERR, or what the node holds), and
+checks that the outcome changes exactly once over the sweep, in the order
+that the Interface Specification gives. ``bank_write_at_accept`` passes the
+ingress beats to the model 100 cycles late, so that the model learns the
+outcome of the write before it checks the header.
+
+The table lists the tests. Each runs on both builds with seed 1, except
+``record_queue_overflow``, which runs on the large build only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ``prov_fail_hunt``
+     - Three times, a hit sync word drops lock and the next frame, taken from
+       HUNT, fails its CRC in its payload. The next sync word lies after that
+       CRC.
+     - The failing frame is sent with PROV and has no record, the frame
+       after it is taken from HUNT with MISS 2, and nothing is adopted
+   * - ``hunt_adopt``
+     - Twice, a hit sync word drops lock and a header planted in that
+       frame's payload starts a false frame whose last beat is the first beat
+       of the next frame
+     - The next frame is adopted (ADOPT, no egress frame)
+   * - ``irq_set_and_clear``
+     - A write-one-to-clear of BANK_DONE swept over 11 steps across its set by
+       a commit, with only BANK_DONE enabled and ``irq`` watched every cycle
+     - Earlier steps give a low pulse on ``irq`` that shrinks by one cycle
+       per step down to one. Exactly one step then leaves ``irq`` high and
+       BANK_DONE set, and later steps leave both low.
+   * - ``bank_write_at_accept``
+     - A write to bank 1's frame packet limit swept over 2 x 32 / W + 26
+       steps across the acceptance of a 64-packet frame that names bank 1
+     - A write without PSLVERR clears VALID1 and the frame fails its header
+       check. A refused write leaves VALID1 set and the frame gets its
+       record. Refusals start at one step and last to the end.
+   * - ``clear_with_commit``
+     - NODE_CTRL.CLEAR of a compare node swept over 48 steps from the last
+       beat of a one-frame pattern whose fails lie in its first shifts
+     - The node holds the frame's results or nothing. The steps run from
+       results dropped ahead of the commit (CMPF clear) to results lost at or
+       after it (CMPF set), and the first step is not of the second kind.
+   * - ``record_queue_overflow``
+     - As ``resp_record_queue_full`` with four lead patterns, and 60 empty
+       frames back to back in each of three rounds
+     - Records seen keep the model's order, a record is missing only where
+       the bound held 16 or more as its CRC beat was driven, at least one is
+       missing, STATUS.REC_OVF, IRQ_STATUS.REC_OVF and ``irq`` are set, and
+       both bits clear
+
+The Interface Specification does not say whether a clear ahead of the commit
+removes the results that a frame has pending. The design removes them, and
+the commit then reports no fail. ``clear_with_commit`` accepts this and the
+reading in which they are kept.
+
 3 Cover Points
 ==============
 
@@ -781,32 +859,47 @@ Line and branch coverage each meet the 90% goal overall and in every unit.
 5.2 Cover Points
 ----------------
 
-Of the 49 cover points, 41 were hit in that run. The table lists the points
-that no run hit, with the reason found in the tests. Each is listed in
-``dv/coverage/known_unhit``, which ``make coverage`` reports apart.
+Of the 49 cover points, 41 were hit in that run. Seven of the eight that
+it left unhit are now reached on the small build, as the table shows. The
+counts come from single Verilator runs of those tests, built as
+``make coverage`` builds the top-level testbench, and ``make coverage`` has not
+been run since.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 72
+   :widths: 28 30 42
 
    * - Cover point
-     - Reason
+     - Test
+     - Hits (small build)
    * - ``c_prov_fail_hunt``
-     - No small-build test makes a provisional frame fail with no second-tracker frame in flight
+     - ``prov_fail_hunt``, ``hunt_adopt``
+     - 3, 2
    * - ``c_hunt_adopt``
-     - No small-build test ends a false frame while the second tracker is inside a frame in hunt
+     - ``hunt_adopt``
+     - 2
    * - ``c_end_held_by_egress``
-     - No small-build test holds a packet end behind the four-packet node window, which only packets of more than two beats that wait for unload credit can do
+     - ``resp_overrun_stream``, ``resp_overrun_compare``
+     - 350 each
    * - ``c_clear_with_commit``
-     - No top-level test clears a node in the cycle of a commit
-   * - ``c_record_queue_full``
-     - No top-level test fills the egress record queue
+     - ``clear_with_commit``
+     - 1
    * - ``c_bank_write_at_accept``
-     - No top-level test writes a bank in the cycle a header naming it is accepted
+     - ``bank_write_at_accept``
+     - 1
    * - ``c_irq_set_and_clear``
-     - No top-level test clears an interrupt bit in the cycle it is set again
+     - ``irq_set_and_clear``
+     - 1
    * - ``c_run_waits_input``
-     - No top-level test overruns a frame and then pauses its input, which the sequencer unit bench does (idle_after_overrun)
+     - ``resp_overrun_stream``, ``resp_overrun_compare``
+     - 340 each
+
+``c_record_queue_full`` is reached only by ``record_queue_overflow`` on the
+large build, which ``make coverage`` does not run, and stays listed in
+``dv/coverage/known_unhit``. In the small build an empty frame takes 12
+beats, so 16 final records wait only when the egress lags by about 200
+cycles, and the stimulus backlog that holds it back stays below the 128-beat
+FIFO.
 
 6 Not Measured
 ==============

@@ -582,6 +582,12 @@ The table lists the tests. Each runs on both builds with seed 1, except
        missing, STATUS.REC_OVF, IRQ_STATUS.REC_OVF and ``irq`` are set, and
        both bits clear
 
+A frame that the hunt finds after a failed provisional frame, with its sync
+word partly inside that frame, has had its first beats sent already. The
+reference model adopts it, reading section 6.4 of the Interface Specification
+(a frame whose sync word or header lay inside the failed frame), and
+``hunt_adopt`` checks that the design does the same.
+
 The Interface Specification does not say whether a clear ahead of the commit
 removes the results that a frame has pending. The design removes them, and
 the commit then reports no fail. ``clear_with_commit`` accepts this and the

@@ -680,6 +680,9 @@ delivered and are not counted. Entries written during a frame are committed with
 its verdict and rolled back otherwise. A full log stays full until cleared,
 and further fails are not logged. NODE_CTRL.CLEAR clears the counts and the
 log. A clear in the same cycle as a commit wins, and the commit is lost.
+A clear also discards the compare results that the node holds for a frame
+whose verdict has not reached it yet, so those results neither enter the log
+nor set the frame's CMPF.
 
 10 Egress
 =========
@@ -897,6 +900,8 @@ resource.
      - Refused with PSLVERR, no effect
    * - NODE_CTRL.CLEAR in the cycle of a commit
      - Clear wins, the commit's results are lost
+   * - NODE_CTRL.CLEAR while a frame's compare results wait for its verdict
+     - The results are discarded and do not set the frame's CMPF
    * - COUNTER clear in the cycle a counter increments
      - Clear wins
    * - Write-one-to-clear of IRQ_STATUS in the cycle the bit is set again

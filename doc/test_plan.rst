@@ -588,10 +588,12 @@ reference model adopts it, reading section 6.4 of the Interface Specification
 (a frame whose sync word or header lay inside the failed frame), and
 ``hunt_adopt`` checks that the design does the same.
 
-The Interface Specification does not say whether a clear ahead of the commit
-removes the results that a frame has pending. The design removes them, and
-the commit then reports no fail. ``clear_with_commit`` accepts this and the
-reading in which they are kept.
+A clear ahead of the commit discards the results that the frame has pending,
+so the commit then reports no fail (Interface Specification, section 9.3).
+A clear before the frame's fails are compared leaves them to be logged. From
+the ports alone these two cases are told apart only by the step at which the
+clear lands, so ``clear_with_commit`` checks the order of the outcomes over
+the sweep rather than the outcome of each step.
 
 3 Cover Points
 ==============

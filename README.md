@@ -178,13 +178,12 @@ check, or a weakness found by a probe or by reasoning.
    (`make synth-small`) with its stimulus, control and unload queues. The
    stimulus FIFO of 128 beats is built from flops because each of its banks
    is below the macro threshold.
-5. The top-level tests `resp_overrun_stream`, `resp_overrun_compare` and
-   `resp_record_queue_full` no longer reach their case on either build and
-   are listed in `dv/known_failures.list`. A LAST frame now overruns at its
-   last beat while an earlier capture waits, so the stimulus FIFO no longer
-   fills inside a pattern, and the egress no longer falls behind by 16
-   records. Mid-pattern skips and a record meeting a full record queue are
-   tested only in the sequencer and egress unit testbenches.
+5. `resp_record_queue_full` fails on the small build and is listed in
+   `dv/known_failures.list`. Its bound reaches 7 waiting records
+   (`make test`), because an empty frame takes 12 beats and 16 records need
+   an egress lag of about 200 cycles, while the stimulus backlog that makes
+   the lag stays below the 128-beat FIFO. The full record queue is reached
+   on the large build (`record_queue_overflow`, simulator only).
 6. In the large build the in-system source idles between frames when
    fetching cannot keep ahead, because memory and output both move one word
    per cycle: 211 idle cycles in 9 gaps (0 to 93) at a memory latency of 2
@@ -208,14 +207,9 @@ check, or a weakness found by a probe or by reasoning.
 10. The top-level testbench runs in Verilator, and coverage is measured, on
     the small build only. The large build's Verilator model did not finish
     compiling within an hour on this machine.
-11. Eight cover points are not reached by any test (a provisional frame
-    failing with no second-tracker frame in flight, a false frame ending
-    while the second tracker is inside a frame, a packet end held by the
-    node window, a run waiting for its input, a clear in the cycle of a
-    commit, a full record queue, a bank write in the cycle of a header
-    acceptance, an interrupt set and cleared in one cycle). They are listed
-    with reasons in `dv/coverage/known_unhit`, and `make coverage` reports
-    them apart.
+11. The cover point `c_record_queue_full` is reached only on the large
+    build (`record_queue_overflow`), which `make coverage` does not run, so
+    it stays in `dv/coverage/known_unhit`.
 12. The TAP's idle guard (a request after a TAP reset meeting the `clk` side
     still busy) is tested only in the TAP unit testbench at a bus latency of
     600 cycles. At the top level a new request needs about 360 `clk` cycles,
@@ -248,6 +242,9 @@ check, or a weakness found by a probe or by reasoning.
     later fails its CRC, where the specification ignores its FIRST flag.
     It restarts the hunt timer at every entry to HUNT and lets the second
     tracker keep the HUNT_LIMIT waiver, which the specification leaves open.
+    It adopts a frame that the hunt finds with its first beats already sent
+    inside a failed provisional frame, reading section 6.4 of the interface
+    specification, and the design does the same (`hunt_adopt`).
 21. The testbench leaves 32 idle beats after a LAST frame in the older
     tests, where the specification's T_W is 40. The `resp_*` tests leave 40.
 22. After `rst_n` both banks are invalid, so a frame in the first accepted
@@ -274,3 +271,7 @@ check, or a weakness found by a probe or by reasoning.
     so glitches on clocks and resets and clock crossings are not checked.
     Every proof is one-way (each power-up of the netlist acts as one of the
     RTL), with registers free rather than paired (`make equiv`).
+29. The register race tests (`bank_write_at_accept`, `clear_with_commit`)
+    sweep a write over a fixed range of cycles around the event, and a
+    clear that lands ahead of a frame's compare can only be told from one
+    that lands after it by the order of the outcomes over the sweep.

@@ -229,9 +229,8 @@ exactly one status header. The table lists the stimulus of each.
        can wait (17 in the large build for a record that becomes final three
        or more cycles after its CRC beat). The bound must reach 16.
 
-``resp_short_frames_stall`` fails on the large build and is listed in
-``dv/known_failures.list``. ``resp_record_queue_full`` fails on the small
-build and is listed there as well. Its bound reaches 7 records, because an
+``resp_record_queue_full`` fails on the small build and is listed in
+``dv/known_failures.list``. Its bound reaches 7 records, because an
 empty frame takes 12 beats, so 16 waiting records need the egress to lag by
 about 200 cycles, and the stimulus backlog that holds the egress back stays
 below the 128-beat FIFO. On the large build the bound reaches 17, but the

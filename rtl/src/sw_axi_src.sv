@@ -157,6 +157,8 @@ module sw_axi_src #(
   logic                          aborting;
   logic         [   COUNT_W-1:0] frames_fetched;
   logic         [   WADDR_W-1:0] fetch_addr;
+  logic         [   WADDR_W-1:0] body_addr;
+  logic         [   WADDR_W-1:0] next_frame_addr;
   logic         [   RETRY_W-1:0] retries;
   logic                          fill_bank;
   logic         [           1:0] bank_full;
@@ -189,6 +191,8 @@ module sw_axi_src #(
   logic         [  FBEATS_W-1:0] frame_beats;
   logic         [  FWORDS_W-1:0] frame_words;
   logic         [           1:0] tail_top;
+  logic                          body_needed;
+  logic         [     SEG_W-1:0] body_words;
   logic                          len_known;
   logic                          header_beat;
 
@@ -204,6 +208,9 @@ module sw_axi_src #(
       frame_beats <= '0;
       frame_words <= '0;
       tail_top    <= '0;
+      frame_fits  <= 1'b0;
+      body_needed <= 1'b0;
+      body_words  <= '0;
     end else begin
       len_step <= {len_step[2:0], header_beat};
       if (header_beat) begin
@@ -222,9 +229,15 @@ module sw_axi_src #(
                                   FBEATS_W'(BEATS_ROUND)) >> W_SHIFT);
       end
 
-      // Words and bytes of the last word
+      // Words, bytes of the last word and the body request. The request is
+      // decided from the beat count a cycle ahead of its use, which keeps
+      // compares on frame_words off the read engine's load path.
       if (len_step[2]) begin
         frame_words <= (frame_beats + FWORDS_W'(BPW - 1)) >> BPW_SHIFT;
+        frame_fits  <= hdr_bank_ok && (frame_beats <= FBEATS_W'(BANK_WORDS * BPW));
+        body_needed <= (frame_beats > FBEATS_W'(HEAD_WORDS * BPW));
+        body_words  <= SEG_W'((frame_beats + FBEATS_W'(BPW - 1) - FBEATS_W'(HEAD_WORDS * BPW)) >>
+                              BPW_SHIFT);
         if (BPW == 1) tail_top <= 2'd3;
         else if (frame_beats[BPW_W-1:0] == '0) tail_top <= 2'd3;
         else tail_top <= 2'(int'(frame_beats[BPW_W-1:0]) * (W / 8) - 1);
@@ -265,7 +278,6 @@ module sw_axi_src #(
   assign attempt_start = (fetch_state == FETCH_IDLE) && want_frame && !bank_full[fill_bank] &&
       rd_idle;
   assign head_decide = (fetch_state == FETCH_HEAD) && len_step[3];
-  assign frame_fits = hdr_bank_ok && (frame_words <= FWORDS_W'(BANK_WORDS));
   assign rd_stop = (fetch_state == FETCH_BODY) && (resp_bad || aborting);
 
   always_comb begin
@@ -274,11 +286,11 @@ module sw_axi_src #(
     seg_words = SEG_W'(HEAD_WORDS);
     if (attempt_start) begin
       seg_start = 1'b1;
-    end else if (head_decide && header_ok && frame_fits && !resp_bad && !aborting &&
-                 (frame_words > FWORDS_W'(HEAD_WORDS))) begin
+    end else if (head_decide && header_ok && frame_fits && body_needed && !resp_bad &&
+                 !aborting) begin
       seg_start = 1'b1;
-      seg_addr  = fetch_addr + WADDR_W'(HEAD_WORDS);
-      seg_words = SEG_W'(frame_words - FWORDS_W'(HEAD_WORDS));
+      seg_addr  = body_addr;
+      seg_words = body_words;
     end
   end
 
@@ -387,10 +399,22 @@ module sw_axi_src #(
       end
       if (frame_good) begin
         retries        <= '0;
-        fetch_addr     <= fetch_addr + WADDR_W'(frame_words);
+        fetch_addr     <= next_frame_addr;
         frames_fetched <= frames_fetched + 1'b1;
         fill_bank      <= !fill_bank;
       end
+    end
+  end
+
+  // Both sums are ready at least a cycle before their use: the body address
+  // from the attempt start, the next frame address from the header decision.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      body_addr       <= '0;
+      next_frame_addr <= '0;
+    end else begin
+      body_addr       <= fetch_addr + WADDR_W'(HEAD_WORDS);
+      next_frame_addr <= fetch_addr + WADDR_W'(frame_words);
     end
   end
 
@@ -644,6 +668,18 @@ module sw_axi_src #(
   assert property (@(posedge clk) disable iff (!rst_n) fill_write |-> !bank_full[fill_bank]);
   a_drain_bank_full :
   assert property (@(posedge clk) disable iff (!rst_n) drain_busy |-> bank_full[drain_bank]);
+  a_body_addr_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_decide |-> body_addr == fetch_addr + WADDR_W'(HEAD_WORDS));
+  a_body_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_decide |-> frame_fits == (hdr_bank_ok && frame_words <= FWORDS_W'(BANK_WORDS)) &&
+      body_needed == (frame_words > FWORDS_W'(HEAD_WORDS)) &&
+      (!frame_fits || !body_needed ||
+       FWORDS_W'(body_words) == frame_words - FWORDS_W'(HEAD_WORDS)));
+  a_next_frame_addr_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_good |-> next_frame_addr == fetch_addr + WADDR_W'(frame_words));
   a_frame_fits_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       frame_good |-> frame_words <= FWORDS_W'(BANK_WORDS));

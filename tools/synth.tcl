@@ -177,6 +177,41 @@ foreach clock {clk tck} {
   }
 }
 
+# Every endpoint that misses its clock, one line each, and their count and
+# worst slack per instance under the top. Generate indices are dropped, so
+# the 48 nodes share one line.
+set failing {}
+foreach clock {clk tck} {
+  if {[llength [get_clocks -quiet $clock]] == 0} {
+    continue
+  }
+  set fail_file [file join $out failing_$clock.rpt]
+  report_checks -to [get_clocks $clock] -group_count 10000000 -slack_max 0 \
+    -format end > $fail_file
+  foreach line [split [read_text $fail_file] "\n"] {
+    if {[string trim $line] in {"" "no path is found"}} {
+      continue
+    }
+    if {![regexp {^Endpoint (\S+), slack (-?[0-9.]+)} $line -> endpoint slack]} {
+      error "synth.tcl: $fail_file: line not understood: $line"
+    }
+    set parts [split $endpoint /]
+    if {[llength $parts] > 2} {
+      regsub -all {\[[0-9]+\]} [lindex $parts 0] {} owner
+    } elseif {[llength $parts] == 2} {
+      set owner "$opt(-top) glue"
+    } else {
+      set owner "ports"
+    }
+    set key [list $clock $owner]
+    if {![dict exists $failing $key]} {
+      dict set failing $key [list 0 $slack]
+    }
+    lassign [dict get $failing $key] count worst
+    dict set failing $key [list [incr count] [expr {min($worst, $slack)}]]
+  }
+}
+
 # ----------------------------------------------------------------------------
 # Short report
 # ----------------------------------------------------------------------------
@@ -266,5 +301,15 @@ puts $report [format "%-36s %9s %9s" "unit" "instances" "cells"]
 foreach unit [lsort [dict keys $unit_cells]] {
   puts $report [format "%-36s %9s %9s" $unit [dict get $unit_count $unit] \
     [dict get $unit_cells $unit]]
+}
+puts $report ""
+puts $report [format "%-36s %9s %9s" "failing endpoints" "count" "worst"]
+if {[dict size $failing] == 0} {
+  puts $report [format "%-36s %9s %9s" "none" 0 -]
+}
+foreach key [lsort [dict keys $failing]] {
+  lassign $key clock owner
+  lassign [dict get $failing $key] count worst
+  puts $report [format "%-36s %9s %9s" "$clock $owner" $count $worst]
 }
 close $report

@@ -652,10 +652,15 @@ The source is built from three parts, listed in the table below.
 The frame length takes four cycles after the header word arrives. The header
 word is registered, COUNT is multiplied by the low and the high half of P
 separately, the two partial products are added with the fixed fields and the
-rounding to whole beats, and the beats are turned into words. The burst
-engine registers each segment before it splits it into bursts, so the
-address and length arithmetic of the fetch logic is kept off the burst
-address path.
+rounding to whole beats, and the beats are turned into words. In that last
+step the body length and the two tests that decide whether the body is read
+(the frame fits a bank, and it is longer than the three head words) are also
+taken from the beat count, so they are registered a cycle before the header
+decision uses them. The body address, three words past the frame address,
+and the address of the next frame are kept in registers that are valid
+before they are needed. The burst engine registers each segment before it
+splits it into bursts, so the address and length arithmetic of the fetch
+logic is kept off the burst address path.
 
 The reader runs one frame ahead of the output. Once every word of frame n
 has been read, it starts on frame n + 1 in the other bank if that frame has

@@ -300,15 +300,53 @@ step of RTL changes.
      - -0.992 ns (small), -1.702 ns (large)
      - Small: sequencer run expansion (``run_phase``). Large: source burst
        address (``frame_words`` into ``u_rd/load_addr``)
+   * - Source body request decided from the beat count a cycle early, body
+       address and next frame address registered
+     - -0.773 ns (small), -3.011 ns (large)
+     - Small: sequencer stimulus FIFO (``u_beat_queue``) from the ingest beat
+       index. Large: sequencer run expansion (``run_phase``)
 
 Each figure was measured by ``make synth-small`` or ``make synth-large`` on
 the RTL of that step, except the third, which came from the same script with
-a longer path report. Setup timing is not closed. Synthesis relaxes the whole
-clock once one path misses it by far, so the large build's figure for the
-source path is worse than the source reaches when the same script
-synthesizes it alone (12.5 ns met with 1.19 ns to spare). The next changes are
-the sequencer's two-beat run expansion, which steps the phase twice through
-a compare and a subtraction in one cycle, and the source path in context.
+a longer path report. Setup timing is not closed.
+
+In the large build the source's burst address path ran from
+``frame_words`` through the body request decision and then along the
+incrementer that forms the body address, into the segment register of the
+burst engine. After the last step no endpoint of the source, the register
+block, the TAP, the BIST groups, the repair chains or the fuse controller
+fails in either build. The summary of each run counts the failing endpoints
+per instance. The table lists them for the last step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Large build
+     - Small build
+   * - ``u_shift_seq``
+     - 11, worst -3.011 ns
+     - 388, worst -0.773 ns
+   * - ``u_framer``
+     - 5, worst -1.005 ns
+     - none
+
+The framer's failing endpoints are its hunt counter, whose path starts at
+the HUNT_LIMIT register of the register block and runs through the compare
+with the limit and the counter's increment in one cycle. The sequencer's
+RTL did not change in the last step, yet its worst path in the large build
+went from -1.801 ns, in a ``make synth-large`` run of the design just before
+the step, to -3.011 ns. Synthesis trades spare time for area
+against its own layout estimate, which called the clock met in both runs,
+while the figures here time the netlist with ideal clocks and wires
+estimated from the area of the whole design. A long path can therefore move
+between runs when other logic changes. The next changes are the sequencer's
+two-beat run expansion, which steps the phase twice through a compare and a
+subtraction in one cycle, and the framer's hunt counter.
+
+The source gained 73 flops for the registered decision, body length and the
+two addresses, and grew from 6,619 to 6,772 cells in the large build and
+from 6,590 to 6,717 in the small build.
 
 6 Not Run
 =========

@@ -19,6 +19,7 @@ array set opt {
   -resets          {}
   -threads         1
   -memory_max_bits 4096
+  -stages          ""
   -out             ""
 }
 foreach {key value} $argv {
@@ -146,7 +147,12 @@ read_sdc $opt(-sdc)
 file mkdir $opt(-out)
 set out $opt(-out)
 
-synthesize
+# The inner stages guide the equivalence check of the netlist.
+if {$opt(-stages) ne ""} {
+  synthesize -stages $opt(-stages)
+} else {
+  synthesize
+}
 
 write_netlist [file join $out $opt(-top).v]
 report_results > [file join $out results.rpt]

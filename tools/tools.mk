@@ -32,7 +32,7 @@ RUN_CHECK := python3 tools/check_run.py
 elab_run = gatesyn --run-record $(4) lint --top $(2) --rules chip \
   --no-latches $(addprefix --blackbox ,$(3)) -f $(1)
 
-# $(call synth_run,FILE_LIST,TOP,SDC,OUT_DIR,RECORD)
+# $(call synth_run,FILE_LIST,TOP,SDC,OUT_DIR,RECORD[,STAGES_DIR])
 synth_run = gatesyn --run-record $(5) tools/synth.tcl \
   -top $(2) \
   -list $(1) \
@@ -47,6 +47,7 @@ synth_run = gatesyn --run-record $(5) tools/synth.tcl \
   -resets "$(RESET_PORTS)" \
   -threads $(JOBS) \
   -memory_max_bits $(MEMORY_MAX_BITS) \
+  $(if $(6),-stages $(6)) \
   -out $(4)
 
 # ----------------------------------------------------------------------------

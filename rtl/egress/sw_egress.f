@@ -1,0 +1,8 @@
++incdir+rtl
+rtl/sw_pkg.sv
+rtl/build/large/sw_build_pkg.sv
+rtl/framer/sw_crc32c.sv
+rtl/common/sw_fifo.sv
+rtl/common/sw_ram_1r1w.sv
+rtl/common/sw_ram_fifo.sv
+rtl/egress/sw_egress.sv

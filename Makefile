@@ -10,6 +10,7 @@ BUILD ?= build
 JOBS  ?= $(shell nproc)
 
 include tools/tools.mk
+include tools/pnr.mk
 
 # ----------------------------------------------------------------------------
 # Design
@@ -424,15 +425,15 @@ synth-%: check-pdk FORCE
 
 # Times one unit as its own top, for example
 # make synth-unit UNIT=sw_fuse_ctrl UNIT_LIST=rtl/fuse/sw_fuse.f
-UNIT_SDC := syn/sw_unit.sdc
-UNIT_DIR  = $(BUILD)/synth/unit_$(UNIT)
+# A unit's reset ports carry the chip's synchronized resets.
+UNIT_DIR = $(BUILD)/synth/unit_$(UNIT)
 
 synth-unit: check-pdk FORCE
 	@if [ -z "$(UNIT)" ] || [ ! -f "$(UNIT_LIST)" ]; then \
 	  echo "synth-unit: set UNIT to a module and UNIT_LIST to its file list" >&2; \
 	  exit 1; fi
 	@rm -rf $(UNIT_DIR) && mkdir -p $(UNIT_DIR)
-	$(call synth_run,$(UNIT_LIST),$(UNIT),$(UNIT_SDC),$(UNIT_DIR),$(UNIT_DIR)/record.json) \
+	SYNC_RESET_PORTS=1 $(call synth_run,$(UNIT_LIST),$(UNIT),$(SDC),$(UNIT_DIR),$(UNIT_DIR)/record.json) \
 	  > $(UNIT_DIR)/synth.log 2>&1; \
 	rc=$$?; tail -n 20 $(UNIT_DIR)/synth.log; \
 	$(RUN_CHECK) --step synth --record $(UNIT_DIR)/record.json \
@@ -479,9 +480,28 @@ mutants-draw: FORCE
 formal: FORCE
 	$(MAKE) -C formal BUILD=$(abspath $(BUILD))/formal
 
-pnr:
-	@echo "make $@: not implemented yet" >&2
-	@exit 1
+# ============================================================================
+# Layout
+# ============================================================================
+
+# The small build is laid out whole and the large build unit by unit, one
+# run per file in syn/pnr. Runs go one after another, each on PNR_CORES.
+PNR_DIR    := $(BUILD)/pnr
+PNR_CONFIG := syn/pnr
+PNR_RUNS   ?= framer regs axi_src node bist_group repair_chain fuse_ctrl \
+              shift_seq slot_sched egress tap_cfg small
+PNR_CHECK  := python3 syn/pnr/check.py
+
+pnr: check-pdk
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
+	  echo "pnr: FLOW_HOME must name the flow folder of OpenROAD-flow-scripts" >&2; \
+	  exit 1; fi
+	$(MAKE) --no-print-directory -j1 $(PNR_RUNS:%=$(PNR_DIR)/%/run.rc)
+	$(PNR_CHECK) $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) | tee $(PNR_DIR)/check.txt
+
+$(PNR_DIR)/%/run.rc: FORCE
+	@echo "pnr run $*"
+	@$(call pnr_run,$*,$(PNR_CONFIG)/$*.mk,$(PNR_DIR)/$*)
 
 # ============================================================================
 # Coverage

@@ -92,7 +92,7 @@ help:
 	@echo "  coverage    line, branch and cover point coverage in Verilator"
 	@echo "  formal      bounded proofs of framer relock and slot bit accounting"
 	@echo "  mutants     run every mutant of dv/mutants/mutants.tsv against its test"
-	@echo "  pnr         place and route (not implemented yet)"
+	@echo "  pnr         lay out the small build whole and the large build by unit (PNR_RUNS)"
 	@echo "  versions    print the version of every tool"
 	@echo "  clean       remove $(BUILD)/"
 	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT)"

@@ -16,6 +16,7 @@ FIELDS = {
     "die_width_um": float,
     "die_height_um": float,
     "unrouted_nets": int,
+    "grid_faults": int,
 }
 for corner in CORNERS:
     FIELDS[f"setup_{corner}"] = float
@@ -92,6 +93,8 @@ def judge(run_dir):
 
     if figures["unrouted_nets"] != 0:
         faults.append(f"{figures['unrouted_nets']} unrouted nets")
+    if figures["grid_faults"] != 0:
+        faults.append(f"{figures['grid_faults']} supply nets not joined")
     if figures.get("drc", 0) != 0:
         faults.append(f"{figures['drc']} DRC violations")
     for corner in CORNERS:

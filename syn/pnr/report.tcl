@@ -52,6 +52,18 @@ foreach net [$block getNets] {
 }
 
 # ----------------------------------------------------------------------------
+# Power grid
+# ----------------------------------------------------------------------------
+
+# Every shape of each supply, the macro pins among them, must be joined.
+set grid_faults 0
+foreach net {VDD VSS} {
+  if {[catch {check_power_grid -net $net}]} {
+    incr grid_faults
+  }
+}
+
+# ----------------------------------------------------------------------------
 # Timing per corner
 # ----------------------------------------------------------------------------
 
@@ -63,6 +75,7 @@ puts $report [format "%-16s %.1f" area_um2 $area]
 puts $report [format "%-16s %.1f" die_width_um $die_width]
 puts $report [format "%-16s %.1f" die_height_um $die_height]
 puts $report [format "%-16s %d" unrouted_nets $unrouted]
+puts $report [format "%-16s %d" grid_faults $grid_faults]
 foreach corner $::env(CORNERS) {
   puts $report [format "%-16s %.3f" setup_$corner [worst_slack -max -corner $corner]]
   puts $report [format "%-16s %.3f" hold_$corner [worst_slack -min -corner $corner]]

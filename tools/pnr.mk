@@ -5,6 +5,11 @@
 LAYPNR    ?= $(shell command -v laypnr)
 PNR_CORES ?= 4
 
+# Without laypnr the flow would fall back to openroad unseen.
+pnr_tools_check = if [ -z "$(LAYPNR)" ] || [ ! -x "$(LAYPNR)" ]; then \
+  echo "pnr: laypnr not found" >&2; exit 1; fi; \
+  command -v gatesyn > /dev/null || { echo "pnr: gatesyn not found" >&2; exit 1; }
+
 # $(call pnr_config_value,CONFIG,NAME)
 pnr_config_value = $(strip $(shell sed -n 's/^\(export \)\{0,1\}$(2)[[:space:]]*=[[:space:]]*//p' $(1)))
 

@@ -496,6 +496,7 @@ pnr: check-pdk
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
 	  echo "pnr: FLOW_HOME must name the flow folder of OpenROAD-flow-scripts" >&2; \
 	  exit 1; fi
+	@$(pnr_tools_check)
 	$(MAKE) --no-print-directory -j1 $(PNR_RUNS:%=$(PNR_DIR)/%/run.rc)
 	$(PNR_CHECK) $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) | tee $(PNR_DIR)/check.txt
 

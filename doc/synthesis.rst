@@ -22,8 +22,10 @@ wrappers, which have the same behaviour at the ports.
 2 Constraints
 =============
 
-One SDC file (``syn/sw_psn.sdc``) serves both builds. The table lists its
-clocks and port delays.
+One SDC file (``syn/sw_psn.sdc``) serves both builds, every unit
+synthesized alone and every layout run. A unit without a ``tck`` port gets
+no ``tck`` clock and no TAP port delays. Every input and output port has a
+minimum and a maximum delay. The table lists its clocks and port delays.
 
 .. list-table::
    :header-rows: 1
@@ -55,15 +57,18 @@ The table lists the timing exceptions and their reasons.
    * - ``clk`` and ``tck`` asynchronous
      - The two domains meet only in the synchronizer wrappers and the
        configuration handshake.
-   * - False path from ``rst_n`` and ``trst_n``, at every step
+   * - False path from ``rst_n`` and ``trst_n``, at every step, chip top only
      - The ports reach only the release synchronizers, whose assertion is
-       asynchronous and whose release is retimed to the domain clock.
+       asynchronous and whose release is retimed to the domain clock. A unit
+       run sets ``SYNC_RESET_PORTS=1``, because its reset ports carry the
+       synchronizer outputs, and times them as inputs of their clock.
    * - False path to every asynchronous reset pin, before placement only
      - The synchronized reset nets have no buffer tree before placement. From
        placement on the layout sets ``TIME_RESETS=1`` and their recovery and
        removal checks are timed.
 
-Clocks are ideal. No uncertainty or derate is set.
+Clocks are ideal in synthesis and propagated in the layout from clock tree
+synthesis on. No uncertainty or derate is set.
 
 3 Memories
 ==========
@@ -310,9 +315,275 @@ synthesizes it alone (12.5 ns met with 1.19 ns to spare). The next changes are
 the sequencer's two-beat run expansion, which steps the phase twice through
 a compare and a subtraction in one cycle, and the source path in context.
 
-6 Not Run
+6 Layout
+========
+
+6.1 Flow
+--------
+
+``make pnr`` lays out the small build whole and the large build unit by
+unit, each unit with the parameters of the large build. Every run is first
+synthesized as in section 1, from the same SDC, and the netlist is then
+placed and routed by the router under the stock OpenROAD-flow-scripts on
+the IHP SG13G2 platform. The runs go one after another on four cores
+(``PNR_RUNS`` selects some of them). The commands of the tools are kept in
+``tools/``, and the flow settings are in ``syn/pnr``, one file per run beside
+``common.mk``, ``pdn.tcl`` and ``report.tcl``.
+
+The die is square and sized for 40 % cell utilization inside a 20 um core
+margin, which leaves room for the kit's power ring. Placement aims at a
+density of 0.60. Timing is analysed at two corners, slow (1.08 V, 125 C) and
+fast (1.32 V, -40 C for the cells and -55 C for the macros), and hold is
+repaired to a margin of 0.2 ns. Up to the floorplan the asynchronous reset
+pins stay untimed. From placement on the flow reads the SDC with
+``TIME_RESETS=1``, so recovery and removal checks are timed at both corners.
+
+The table lists the runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Top
+     - File list
+     - Build
+   * - ``small``
+     - ``sw_psn``
+     - ``rtl/sw_psn_small.f``
+     - small, whole
+   * - ``node``
+     - ``sw_node``
+     - ``rtl/node/sw_node.f``
+     - large, one scan node
+   * - ``bist_group``
+     - ``sw_bist_group``
+     - ``rtl/bist/sw_bist.f``
+     - large, one BIST group with its BIRA
+   * - ``repair_chain``
+     - ``sw_repair_chain``
+     - ``rtl/bist/sw_repair_chain.f``
+     - large, one repair chain
+   * - ``fuse_ctrl``
+     - ``sw_fuse_ctrl``
+     - ``rtl/fuse/sw_fuse.f``
+     - large
+   * - ``framer``
+     - ``sw_framer``
+     - ``rtl/framer/sw_framer.f``
+     - large
+   * - ``shift_seq``
+     - ``sw_shift_seq``
+     - ``rtl/sched/sw_shift_seq.f``
+     - large
+   * - ``slot_sched``
+     - ``sw_slot_sched``
+     - ``rtl/sched/sw_slot_sched.f``
+     - large
+   * - ``egress``
+     - ``sw_egress``
+     - ``rtl/egress/sw_egress.f``
+     - large
+   * - ``axi_src``
+     - ``sw_axi_src``
+     - ``rtl/src/sw_src.f``
+     - large
+   * - ``tap_cfg``
+     - ``sw_tap_cfg``
+     - ``rtl/tap/sw_tap_cfg.f``
+     - large
+   * - ``regs``
+     - ``sw_regs``
+     - ``rtl/regs/sw_regs.f``
+     - large
+
+The sequencer and the slot scheduler are laid out in two runs, because no
+module below the top holds both. The trees, the reset synchronizers and the
+top-level glue of the large build are not laid out.
+
+6.2 Macros
+----------
+
+A run takes the SRAM macros that its synthesized netlist instantiates, with
+their LEF, their slow, typical and fast Liberty views and their GDS from the
+PDK. The flow's macro placer places them with a halo of 20 um. The macros
+bring ``VDD!``, ``VDDARRAY!`` and ``VSS!`` up on vertical Metal4 straps.
+``VDD!`` and ``VDDARRAY!`` are joined to ``VDD`` and ``VSS!`` to ``VSS``. A
+grid over each macro runs Metal5 stripes of 2.2 um every 10 um, alternating
+between the two nets, and joins them down to the Metal4 straps and up to the
+TopMetal1 stripes of the core grid. Note that ``VDD!`` covers only the lowest
+30 um to 39 um of some straps, so the stripe pitch is chosen to cross it on
+every macro height.
+
+6.3 Check
+---------
+
+After the final step each run writes ``layout.rpt`` with its cell count (fill
+and decap cells left out), macro count, cell and macro area, die size,
+unrouted nets, unjoined supply nets and the worst setup and hold slack at
+each corner after extraction of the routed wires. ``syn/pnr/check.py`` then
+fails a run on any of the following:
+
+* a flow or synthesis exit code other than 0, or a missing run time,
+* a missing or unreadable ``layout.rpt``, router DRC report or routed netlist,
+* any line of these reports that it cannot parse,
+* an unrouted net, a supply net that is not joined, or a router DRC
+  violation,
+* negative setup or hold slack at either corner.
+
+It prints one row per run and ends with the count of runs that pass.
+``make pnr`` fails when a run fails.
+
+6.4 Results
+-----------
+
+The figures come from ``make pnr``. Slack is in ns after extraction of the
+routed wires, area counts cells and macros without fill, and time is the
+wall-clock time of synthesis and layout of the run on four cores of a
+shared machine. Every run has 0 unrouted nets, 0 router DRC violations and
+both supply nets joined. The table gives the figures of each run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Macros
+     - Area (um2)
+     - Setup, slow
+     - Hold, slow
+     - Setup, fast
+     - Hold, fast
+     - Time (s)
+   * - ``small``
+     - 300,591
+     - 14
+     - 5,726,867
+     - 4.397
+     - 0.202
+     - 7.111
+     - 0.135
+     - 1,020
+   * - ``node``
+     - 47,608
+     - 0
+     - 724,270
+     - 4.586
+     - 0.297
+     - 7.034
+     - 0.181
+     - 278
+   * - ``bist_group``
+     - 17,194
+     - 0
+     - 224,802
+     - 6.060
+     - 0.281
+     - 7.690
+     - 0.192
+     - 182
+   * - ``repair_chain``
+     - 7,434
+     - 0
+     - 123,454
+     - 4.641
+     - 0.242
+     - 4.851
+     - 0.193
+     - 127
+   * - ``fuse_ctrl``
+     - 23,699
+     - 0
+     - 369,004
+     - 3.798
+     - 0.298
+     - 4.485
+     - 0.195
+     - 183
+   * - ``framer``
+     - 6,062
+     - 0
+     - 93,955
+     - 2.693
+     - 0.285
+     - 4.034
+     - 0.191
+     - 81
+   * - ``shift_seq``
+     - 56,880
+     - 10
+     - 1,733,489
+     - 5.496
+     - 0.097
+     - 7.486
+     - 0.109
+     - 365
+   * - ``slot_sched``
+     - 26,206
+     - 0
+     - 382,755
+     - 4.546
+     - 0.310
+     - 7.059
+     - 0.200
+     - 187
+   * - ``egress``
+     - 43,641
+     - 4
+     - 999,550
+     - 6.466
+     - 0.245
+     - 7.807
+     - 0.148
+     - 206
+   * - ``axi_src``
+     - 7,256
+     - 2
+     - 389,491
+     - 4.909
+     - 0.268
+     - 7.399
+     - 0.186
+     - 118
+   * - ``tap_cfg``
+     - 29,754
+     - 0
+     - 487,286
+     - 7.610
+     - 0.463
+     - 8.340
+     - 0.198
+     - 137
+   * - ``regs``
+     - 3,552
+     - 0
+     - 55,533
+     - 4.588
+     - 0.312
+     - 7.012
+     - 0.196
+     - 95
+
+The worst setup path of the small build at the slow corner is the recovery
+check of the ``clk`` reset tree from its synchronizer. Setup slack is
+positive in every run, although synthesis in the same runs reports a worst
+ideal-clock ``clk`` slack of -0.410 ns for the small build and -0.151 ns for
+the sequencer alone. The two timers disagree on the same netlist. OpenSTA, reading the synthesized netlist
+of the small build with the same slow Liberty views and SDC, ideal clocks and
+no wires, times the arrival at the endpoint that synthesis reports worst
+(``u_shift_seq/u_unload_queue/fetch_pos[8]``) at 7.14 ns, where synthesis
+reports 12.68 ns. The routed figures above come from the layout's own timer
+with extracted wires.
+
+Every run keeps its synthesized netlist (``synth/<top>.v``), the synthesis
+stages for the equivalence check (``synth/stages/``) and the routed netlist
+(``routed.v``) in ``build/pnr/<run>/``.
+
+7 Not Run
 =========
 
-Layout, hold timing, the fast corner and the equivalence check of the
-netlist against the RTL were not run. The figures above are ideal-clock
-estimates before placement.
+The equivalence check of the routed netlists against the RTL, gate-level
+simulation, antenna checks, and DRC and LVS of the GDS in KLayout were not
+run. The trees, reset synchronizers and top-level glue of the large build
+were not laid out, and the unit runs time their ports against the chip
+port budget of section 2, not against their neighbours. The figures of
+sections 4 and 5 are ideal-clock estimates before placement.

@@ -110,7 +110,7 @@ behind each step, and their versions, are listed in `tools/README.rst`.
 | `make formal`     | Bounded proofs of framer relock and slot bit accounting    | yes   |
 | `make synth`      | Full-size synthesis of both builds at the slow corner      | no    |
 | `make synth-unit` | Synthesis of one unit alone (`UNIT`, `UNIT_LIST`) at the slow corner | no |
-| `make pnr`        | Layout (not implemented)                                   | no    |
+| `make pnr`        | Synthesis and layout of the small build whole and of the large build unit by unit, at the slow and fast corners | no |
 
 Runs listed in `dv/known_failures.list` are reported apart and do not fail
 `make test`.

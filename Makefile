@@ -11,6 +11,7 @@ JOBS  ?= $(shell nproc)
 
 include tools/tools.mk
 include tools/equiv.mk
+include tools/pnr.mk
 
 # ----------------------------------------------------------------------------
 # Design
@@ -93,10 +94,10 @@ help:
 	@echo "  coverage    line, branch and cover point coverage in Verilator"
 	@echo "  formal      bounded proofs of framer relock and slot bit accounting"
 	@echo "  mutants     run every mutant of dv/mutants/mutants.tsv against its test"
-	@echo "  pnr         place and route (not implemented yet)"
+	@echo "  pnr         lay out the small build whole and the large build by unit (PNR_RUNS)"
 	@echo "  gate        run the small build's netlist: one top-level test and the reset test from X"
 	@echo "  equiv       prove NETLIST of UNIT from UNIT_LIST equal to the RTL, guided by STAGES"
-	@echo "  equiv-units synthesize and prove each unit of the large build but sw_tap_cfg alone"
+	@echo "  equiv-units synthesize and prove each unit of the large build alone"
 	@echo "  versions    print the version of every tool"
 	@echo "  clean       remove $(BUILD)/"
 	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT)"
@@ -429,15 +430,15 @@ synth-%: check-pdk FORCE
 
 # Times one unit as its own top, for example
 # make synth-unit UNIT=sw_fuse_ctrl UNIT_LIST=rtl/fuse/sw_fuse.f
-UNIT_SDC := syn/sw_unit.sdc
-UNIT_DIR  = $(BUILD)/synth/unit_$(UNIT)
+# A unit's reset ports carry the chip's synchronized resets.
+UNIT_DIR = $(BUILD)/synth/unit_$(UNIT)
 
 synth-unit: check-pdk FORCE
 	@if [ -z "$(UNIT)" ] || [ ! -f "$(UNIT_LIST)" ]; then \
 	  echo "synth-unit: set UNIT to a module and UNIT_LIST to its file list" >&2; \
 	  exit 1; fi
 	@rm -rf $(UNIT_DIR) && mkdir -p $(UNIT_DIR)
-	$(call synth_run,$(UNIT_LIST),$(UNIT),$(UNIT_SDC),$(UNIT_DIR),$(UNIT_DIR)/record.json,$(if $(SYNTH_STAGES),$(UNIT_DIR)/stages)) \
+	SYNC_RESET_PORTS=1 $(call synth_run,$(UNIT_LIST),$(UNIT),$(SDC),$(UNIT_DIR),$(UNIT_DIR)/record.json,$(if $(SYNTH_STAGES),$(UNIT_DIR)/stages)) \
 	  > $(UNIT_DIR)/synth.log 2>&1; \
 	rc=$$?; tail -n 20 $(UNIT_DIR)/synth.log; \
 	$(RUN_CHECK) --step synth --record $(UNIT_DIR)/record.json \
@@ -521,9 +522,9 @@ equiv: check-pdk FORCE
 	$(call equiv_run,$(UNIT_LIST),$(UNIT),$(NETLIST),$(STAGES),$(EQUIV_DIR)) \
 	  | tee $(EQUIV_DIR).txt
 
-# <unit>:<file list> of the large build. sw_tap_cfg is left out because the
-# unit constraints have no tck, which fails its synthesis check.
+# <unit>:<file list> of the large build
 EQUIV_UNITS := sw_framer:rtl/framer/sw_framer.f sw_regs:rtl/regs/sw_regs.f \
+  sw_tap_cfg:rtl/tap/sw_tap_cfg.f \
   sw_axi_src:rtl/src/sw_src.f sw_node:rtl/node/sw_node.f \
   sw_shift_seq:rtl/sched/sw_shift_seq.f sw_slot_sched:rtl/sched/sw_slot_sched.f \
   sw_egress:rtl/egress/sw_egress.f sw_bist_group:rtl/bist/sw_bist.f \
@@ -579,9 +580,29 @@ mutants-draw: FORCE
 formal: FORCE
 	$(MAKE) -C formal BUILD=$(abspath $(BUILD))/formal
 
-pnr:
-	@echo "make $@: not implemented yet" >&2
-	@exit 1
+# ============================================================================
+# Layout
+# ============================================================================
+
+# The small build is laid out whole and the large build unit by unit, one
+# run per file in syn/pnr. Runs go one after another, each on PNR_CORES.
+PNR_DIR    := $(BUILD)/pnr
+PNR_CONFIG := syn/pnr
+PNR_RUNS   ?= framer regs axi_src node bist_group repair_chain fuse_ctrl \
+              shift_seq slot_sched egress tap_cfg small
+PNR_CHECK  := python3 syn/pnr/check.py
+
+pnr: check-pdk
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
+	  echo "pnr: FLOW_HOME must name the flow folder of OpenROAD-flow-scripts" >&2; \
+	  exit 1; fi
+	@$(pnr_tools_check)
+	$(MAKE) --no-print-directory -j1 $(PNR_RUNS:%=$(PNR_DIR)/%/run.rc)
+	$(PNR_CHECK) $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) | tee $(PNR_DIR)/check.txt
+
+$(PNR_DIR)/%/run.rc: FORCE
+	@echo "pnr run $*"
+	@$(call pnr_run,$*,$(PNR_CONFIG)/$*.mk,$(PNR_DIR)/$*)
 
 # ============================================================================
 # Coverage

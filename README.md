@@ -110,10 +110,10 @@ behind each step, and their versions, are listed in `tools/README.rst`.
 | `make formal`     | Bounded proofs of framer relock and slot bit accounting    | yes   |
 | `make synth`      | Full-size synthesis of both builds at the slow corner      | no    |
 | `make synth-unit` | Synthesis of one unit alone (`UNIT`, `UNIT_LIST`) at the slow corner | no |
-| `make pnr`        | Layout (not implemented)                                   | no    |
+| `make pnr`        | Synthesis and layout of the small build whole and of the large build unit by unit, at the slow and fast corners | no |
 | `make gate`       | Small-build netlist in the simulator from X: the test `basic` and the reset test from X | no |
 | `make equiv`      | Equivalence of one netlist (`UNIT`, `UNIT_LIST`, `NETLIST`, `STAGES`) with its RTL | no |
-| `make equiv-units` | Synthesis and equivalence of each large-build unit alone, except `sw_tap_cfg` | no |
+| `make equiv-units` | Synthesis and equivalence of each large-build unit alone | no |
 
 Synthesis with `SYNTH_STAGES=1` also writes the stages folder that guides
 the equivalence check.

@@ -597,12 +597,22 @@ pnr: check-pdk
 	  echo "pnr: FLOW_HOME must name the flow folder of OpenROAD-flow-scripts" >&2; \
 	  exit 1; fi
 	@$(pnr_tools_check)
-	$(MAKE) --no-print-directory -j1 $(PNR_RUNS:%=$(PNR_DIR)/%/run.rc)
+	$(MAKE) --no-print-directory -j1 $(PNR_RUNS:%=$(PNR_DIR)/%/equiv.rc)
 	$(PNR_CHECK) $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) | tee $(PNR_DIR)/check.txt
 
 $(PNR_DIR)/%/run.rc: FORCE
 	@echo "pnr run $*"
 	@$(call pnr_run,$*,$(PNR_CONFIG)/$*.mk,$(PNR_DIR)/$*)
+
+# Each routed netlist is proved equal to its RTL, guided by the stages of the
+# synthesis run behind it. A run without a routed netlist gets no verdict.
+$(PNR_DIR)/%/equiv.rc: $(PNR_DIR)/%/run.rc
+	@rm -f $@
+	@echo "pnr equivalence $*"
+	@if [ -f $(PNR_DIR)/$*/routed.v ]; then \
+	  $(call equiv_run,$(call pnr_config_value,$(PNR_CONFIG)/$*.mk,RTL_LIST),$(call pnr_config_value,$(PNR_CONFIG)/$*.mk,DESIGN_NAME),$(PNR_DIR)/$*/routed.v,$(PNR_DIR)/$*/synth/stages,$(PNR_DIR)/$*/equiv) \
+	    > $(PNR_DIR)/$*/equiv.txt 2>&1; echo $$? > $@; \
+	else echo "no routed netlist" > $(PNR_DIR)/$*/equiv.txt; echo 1 > $@; fi
 
 # ============================================================================
 # Coverage

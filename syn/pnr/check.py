@@ -83,6 +83,20 @@ def judge(run_dir):
     if not (run_dir / "routed.v").is_file():
         faults.append("no routed netlist")
 
+    # Equivalence of the routed netlist with the RTL
+    try:
+        equiv_rc = (run_dir / "equiv.rc").read_text().strip()
+    except OSError:
+        equiv_rc = None
+    if equiv_rc is None:
+        figures["equiv"] = "-"
+        faults.append("no equivalence verdict")
+    elif equiv_rc != "0":
+        figures["equiv"] = "FAIL"
+        faults.append(f"routed netlist not proved equal to the RTL, see {run_dir / 'equiv.txt'}")
+    else:
+        figures["equiv"] = "equal"
+
     # The router writes its DRC report also when it is empty.
     try:
         figures["drc"] = count_drc(run_dir / "5_route_drc.rpt")
@@ -115,7 +129,8 @@ def main():
         return 2
 
     header = ("run", "cells", "macros", "area um2", "setup slow", "hold slow",
-              "setup fast", "hold fast", "unrouted", "drc", "time s", "verdict")
+              "setup fast", "hold fast", "unrouted", "drc", "equivalence", "time s",
+              "verdict")
     rows = []
     failed = 0
     for name in sys.argv[1:]:
@@ -132,6 +147,7 @@ def main():
              cell(figures, "hold_fast", "{:.3f}"),
              cell(figures, "unrouted_nets", "{:d}"),
              cell(figures, "drc", "{:d}"),
+             cell(figures, "equiv", "{}"),
              cell(figures, "time", "{:d}"),
              "pass" if not faults else "FAIL"),
             faults))

@@ -161,11 +161,13 @@ check, or a weakness found by a probe or by reasoning.
    controller's CRC, the
    source's burst address and length, the register counters, the analysis
    subset and the framer's width select were fixed in this release.
-2. Layout (`make pnr`), hold timing and the fast corner are not
-   implemented or run. No routed netlist has been proved equal to its RTL
-   or simulated at gate level. The large build is proved unit by unit only
-   (`make equiv-units`), which leaves its top-level glue unproved, and
-   `sw_tap_cfg` is left out because the unit constraints lack `tck`.
+2. `make pnr` runs no antenna check and no DRC or LVS of the GDS beyond the
+   router's own DRC. It lays out the large build unit by unit, without its
+   distribution and merge trees, reset synchronizers and top-level glue,
+   and the unit runs time their ports against the chip's port budget
+   rather than their real neighbours. The large build is proved equal to
+   its RTL unit by unit only (`make equiv-units`, `make pnr`), which leaves
+   its top-level glue unproved.
 3. The node's cell count fell by a third, not by half as the response path
    change set out to do: 220,667 to 141,206 cells for the six nodes of the
    small build and 3,068,096 to 2,044,718 cells for the 48 of the large
@@ -275,3 +277,12 @@ check, or a weakness found by a probe or by reasoning.
     sweep a write over a fixed range of cycles around the event, and a
     clear that lands ahead of a frame's compare can only be told from one
     that lands after it by the order of the outcomes over the sweep.
+30. Synthesis and the layout's timer disagree on the same netlist.
+    Synthesis estimates every wire from the area of the whole block, which
+    for the small build adds about 5 ns to its worst path: the same
+    synthesized netlist has +4.69 ns of setup slack when synthesis times it
+    without wires, and every `make pnr` run has positive setup slack at both
+    corners after routing. The setup figures of item 1 are therefore the
+    synthesis estimate, not the routed result.
+31. The router's DRC report holds at most 20,000 violations, so `make pnr`
+    counts no more than that in a run.

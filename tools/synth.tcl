@@ -183,6 +183,24 @@ foreach clock {clk tck} {
   }
 }
 
+# The same worst path with the load of the pins alone. The wire estimate
+# above is taken from the area of the whole top, so the two bound the wires
+# that layout will give.
+set clock_slack_pins {}
+foreach clock {clk tck} {
+  if {[llength [get_clocks -quiet $clock]] == 0} {
+    lappend clock_slack_pins $clock none
+    continue
+  }
+  set path_file [file join $out paths_${clock}_no_wires.rpt]
+  report_checks -to [get_clocks $clock] -no_wires -format full > $path_file
+  if {[regexp {(-?[0-9.]+)\s+slack} [read_text $path_file] -> slack]} {
+    lappend clock_slack_pins $clock $slack
+  } else {
+    lappend clock_slack_pins $clock none
+  }
+}
+
 # Every endpoint that misses its clock, one line each, and their count and
 # worst slack per instance under the top. Generate indices are dropped, so
 # the 48 nodes share one line.
@@ -299,6 +317,9 @@ puts $report [format "%-36s %s" "cells" $result(cells)]
 puts $report [format "%-36s %s" "flops" $result(registers)]
 puts $report [format "%-36s %s" "macros" $macro_count]
 puts $report [format "%-36s %s" "area (um2)" $result(area)]
+foreach {clock slack} $clock_slack_pins {
+  puts $report [format "%-36s %s" "worst setup slack $clock, no wires" $slack]
+}
 foreach {clock slack} $clock_slack {
   puts $report [format "%-36s %s" "worst setup slack $clock, ideal clock" $slack]
 }

@@ -145,8 +145,8 @@ module sw_seq_ingest #(
   logic   [     PLEN_W-1:0] plen;
   logic   [SW_PATLEN_W-1:0] patlen;
   logic   [ SW_COUNT_W-1:0] frame_count;
-  logic   [RUN_BEATS_W-1:0] frame_beats;
-  logic   [RUN_BEATS_W-1:0] beat_index;
+  logic   [RUN_BEATS_W-1:0] beats_left;
+  logic                     first_beat;
   logic   [    PHASE_W-1:0] phase;
   logic   [   SW_PSN_W-1:0] psn;
   logic   [   SW_PSN_W-1:0] psn_plus_one;
@@ -237,7 +237,7 @@ module sw_seq_ingest #(
   assign beat_beyond = reach > REACH_W'(plen);
   assign beat_has_next = beat_ends && beat_beyond && (psn_plus_one != end_psn);
   assign next_phase = beat_ends ? PHASE_W'(reach - REACH_W'(plen)) : PHASE_W'(reach);
-  assign beat_last = (beat_index + 1'b1 == frame_beats);
+  assign beat_last = (beats_left == RUN_BEATS_W'(1));
 
   // A beat overruns when the stimulus FIFO is full or the unload queue is
   // down to the admission reserve. Stopping at the reserve, and not at the
@@ -247,7 +247,7 @@ module sw_seq_ingest #(
                          (unload_count > UNLOAD_COUNT_W'(CFG.unload_depth - RESERVE)) ||
                          capture_late;
   assign beat_overrun = d_payload && in_frame && !overrun && !refused && queue_short;
-  assign refused_first = d_payload && in_frame && refused && (beat_index == '0);
+  assign refused_first = d_payload && in_frame && refused && first_beat;
 
   // --------------------------------------------------------------------------
   // Admission
@@ -406,7 +406,7 @@ module sw_seq_ingest #(
     unload_item.psn_last = beat_has_next ? psn_plus_one : psn;
     unload_item.has_next = beat_has_next;
     unload_item.done     = beat_ends;
-    unload_item.count    = frame_beats - beat_index;
+    unload_item.count    = beats_left;
     unload_item.listed   = beat_overrun;
     unload_item.full     = refused_first;
   end
@@ -459,8 +459,8 @@ module sw_seq_ingest #(
       plen               <= '0;
       patlen             <= '0;
       frame_count        <= '0;
-      frame_beats        <= '0;
-      beat_index         <= '0;
+      beats_left         <= '0;
+      first_beat         <= 1'b0;
       phase              <= '0;
       psn                <= '0;
       psn_plus_one       <= SW_PSN_W'(1);
@@ -489,8 +489,8 @@ module sw_seq_ingest #(
         plen               <= bank[d.desc.bank].plen;
         patlen             <= desc_patlen;
         frame_count        <= d.desc.count;
-        frame_beats        <= len_beats;
-        beat_index         <= '0;
+        beats_left         <= len_beats;
+        first_beat         <= 1'b1;
         phase              <= '0;
         start_psn          <= psn;
         end_psn            <= psn + SW_PSN_W'(d.desc.count);
@@ -512,7 +512,8 @@ module sw_seq_ingest #(
       end
 
       if (d_payload && in_frame) begin
-        beat_index <= beat_index + 1'b1;
+        beats_left <= beats_left - 1'b1;
+        first_beat <= 1'b0;
         phase      <= next_phase;
         if (beat_ends) begin
           psn          <= psn_plus_one;
@@ -633,8 +634,7 @@ module sw_seq_ingest #(
     d_sof |-> len_beats == RUN_BEATS_W'((BITS_W'(d.desc.count) * BITS_W'(bank[d.desc.bank].plen) +
       BITS_W'(W - 1)) >> W_LOG));
   a_frame_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    d_payload && in_frame |-> beat_index < frame_beats);
+  assert property (@(posedge clk) disable iff (!rst_n) d_payload && in_frame |-> beats_left != '0);
   a_last_payload :
   assert property (@(posedge clk) disable iff (!rst_n)
     d_payload && in_frame && beat_last |-> reach >= REACH_W'(plen) && psn_plus_one == end_psn);

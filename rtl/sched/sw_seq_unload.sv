@@ -34,7 +34,7 @@ module sw_seq_unload #(
   localparam int unsigned W = CFG.bus_width;
   localparam int unsigned PHASE_W = $clog2(CFG.packet_max);
   localparam int unsigned PLEN_W = PHASE_W + 1;
-  localparam int unsigned REACH_W = PLEN_W + 1;
+  localparam int unsigned SUM_W = PLEN_W + 2;
   localparam int unsigned OUT_DEPTH = CFG.out_depth;
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned SKIPS = 4;
@@ -113,7 +113,9 @@ module sw_seq_unload #(
   logic                      run_active;
   logic                      run_bank;
   logic                      run_listed;
-  logic    [     PLEN_W-1:0] run_plen;
+  logic    [      SUM_W-1:0] run_less_one;
+  logic    [      SUM_W-1:0] run_less_two;
+  logic    [      SUM_W-1:0] run_less_both;
   logic    [    PHASE_W-1:0] run_phase;
   logic    [   SW_PSN_W-1:0] run_psn;
   logic    [RUN_BEATS_W-1:0] run_left;
@@ -127,6 +129,7 @@ module sw_seq_unload #(
   logic                      run_left_two;
   logic    [            1:0] run_n;
   logic                      run_load;
+  logic    [     PLEN_W-1:0] load_plen;
   logic                      run_finish;
   unload_t [            1:0] run_beat;
   logic    [    PHASE_W-1:0] step_phase     [2];
@@ -143,29 +146,41 @@ module sw_seq_unload #(
   assign run_left_two = (run_left == RUN_BEATS_W'(2));
 
   // Beats of a run step the phase by W and the PSN at every packet end. The
-  // PSN steps are selected from increments formed in parallel.
-  logic [ REACH_W-1:0] reach_first;
-  logic [ REACH_W-1:0] reach_second;
+  // phase sums for one and two beats, less zero, one or two packet lengths,
+  // are formed side by side from offsets taken at the run load, so the
+  // second wrap does not wait for the first. A sum is negative when its top
+  // bit is set.
+  logic [ PHASE_W-1:0] sum_one;
+  logic [   SUM_W-1:0] sum_one_wrap;
+  logic [ PHASE_W-1:0] sum_two;
+  logic [   SUM_W-1:0] sum_two_wrap;
+  logic [   SUM_W-1:0] sum_two_both;
+  logic [ PHASE_W-1:0] reach_second;
+  logic [   SUM_W-1:0] reach_second_wrap;
   logic                wrap_first;
   logic                wrap_second;
   logic [ PHASE_W-1:0] phase_second;
   logic [SW_PSN_W-1:0] psn_plus_one;
   logic [SW_PSN_W-1:0] psn_plus_two;
 
-  assign reach_first = REACH_W'(run_phase) + REACH_W'(W);
-  assign wrap_first = reach_first >= REACH_W'(run_plen);
-  assign phase_second = wrap_first ? PHASE_W'(reach_first - REACH_W'(run_plen)) :
-                                     PHASE_W'(reach_first);
-  assign reach_second = REACH_W'(phase_second) + REACH_W'(W);
-  assign wrap_second = reach_second >= REACH_W'(run_plen);
-  assign psn_plus_one = run_psn + 1'b1;
-  assign psn_plus_two = run_psn + SW_PSN_W'(2);
+  assign sum_one           = run_phase + PHASE_W'(W);
+  assign sum_one_wrap      = SUM_W'(run_phase) + run_less_one;
+  assign sum_two           = run_phase + PHASE_W'(2 * W);
+  assign sum_two_wrap      = SUM_W'(run_phase) + run_less_two;
+  assign sum_two_both      = SUM_W'(run_phase) + run_less_both;
+
+  assign wrap_first        = !sum_one_wrap[SUM_W-1];
+  assign phase_second      = wrap_first ? PHASE_W'(sum_one_wrap) : sum_one;
+  assign reach_second      = wrap_first ? PHASE_W'(sum_two_wrap) : sum_two;
+  assign reach_second_wrap = wrap_first ? sum_two_both : sum_two_wrap;
+  assign wrap_second       = !reach_second_wrap[SUM_W-1];
+  assign psn_plus_one      = run_psn + 1'b1;
+  assign psn_plus_two      = run_psn + SW_PSN_W'(2);
 
   always_comb begin
     step_phase[0] = phase_second;
-    step_psn[0] = wrap_first ? psn_plus_one : run_psn;
-    step_phase[1] = wrap_second ? PHASE_W'(reach_second - REACH_W'(run_plen)) :
-                                  PHASE_W'(reach_second);
+    step_psn[0]   = wrap_first ? psn_plus_one : run_psn;
+    step_phase[1] = wrap_second ? PHASE_W'(reach_second_wrap) : reach_second;
     case ({
       wrap_first, wrap_second
     })
@@ -181,11 +196,11 @@ module sw_seq_unload #(
     end
     run_beat[0].phase    = run_phase;
     run_beat[0].psn      = run_psn;
-    run_beat[0].has_next = (reach_first > REACH_W'(run_plen)) && !run_left_one;
+    run_beat[0].has_next = wrap_first && (sum_one_wrap != '0) && !run_left_one;
     run_beat[0].done     = wrap_first;
     run_beat[1].phase    = phase_second;
     run_beat[1].psn      = step_psn[0];
-    run_beat[1].has_next = (reach_second > REACH_W'(run_plen)) && !run_left_two;
+    run_beat[1].has_next = wrap_second && (reach_second_wrap != '0) && !run_left_two;
     run_beat[1].done     = wrap_second;
   end
 
@@ -203,36 +218,41 @@ module sw_seq_unload #(
   assign run_load = !run_active && head_valid[0] && head[0].run && (head[0].full || behind(
       rd_psn, head[0].psn
   ));
+  assign load_plen = bank[head[0].bank].plen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_active <= 1'b0;
-      run_bank   <= 1'b0;
-      run_listed <= 1'b0;
-      run_plen   <= '0;
-      run_phase  <= '0;
-      run_psn    <= '0;
-      run_left   <= '0;
-      run_taken  <= '0;
+      run_active     <= 1'b0;
+      run_bank       <= 1'b0;
+      run_listed     <= 1'b0;
+      run_less_one   <= '0;
+      run_less_two   <= '0;
+      run_less_both  <= '0;
+      run_phase      <= '0;
+      run_psn        <= '0;
+      run_left       <= '0;
+      run_taken      <= '0;
       run_taken_next <= RUN_BEATS_W'(1);
-      run_loaded <= '0;
+      run_loaded     <= '0;
     end else begin
       if (run_load) begin
-        run_active <= 1'b1;
-        run_bank   <= head[0].bank;
-        run_listed <= head[0].listed;
-        run_plen   <= bank[head[0].bank].plen;
-        run_phase  <= head[0].phase;
-        run_psn    <= head[0].psn;
-        run_left   <= head[0].count;
-        run_taken  <= '0;
+        run_active     <= 1'b1;
+        run_bank       <= head[0].bank;
+        run_listed     <= head[0].listed;
+        run_less_one   <= SUM_W'(W) - SUM_W'(load_plen);
+        run_less_two   <= SUM_W'(2 * W) - SUM_W'(load_plen);
+        run_less_both  <= SUM_W'(2 * W) - (SUM_W'(load_plen) << 1);
+        run_phase      <= head[0].phase;
+        run_psn        <= head[0].psn;
+        run_left       <= head[0].count;
+        run_taken      <= '0;
         run_taken_next <= RUN_BEATS_W'(1);
-        run_loaded <= run_loaded + 1'b1;
+        run_loaded     <= run_loaded + 1'b1;
       end else if (run_n != '0) begin
-        run_phase  <= step_phase[run_n[1]];
-        run_psn    <= step_psn[run_n[1]];
-        run_left   <= run_n[1] ? run_left - RUN_BEATS_W'(2) : run_left - RUN_BEATS_W'(1);
-        run_taken  <= run_n[1] ? run_taken_next + 1'b1 : run_taken_next;
+        run_phase      <= step_phase[run_n[1]];
+        run_psn        <= step_psn[run_n[1]];
+        run_left       <= run_n[1] ? run_left - RUN_BEATS_W'(2) : run_left - RUN_BEATS_W'(1);
+        run_taken      <= run_n[1] ? run_taken_next + 1'b1 : run_taken_next;
         run_taken_next <= run_n[1] ? run_taken_next + RUN_BEATS_W'(2) : run_taken_next + 1'b1;
         if (run_finish) run_active <= 1'b0;
       end

@@ -466,8 +466,8 @@ module sw_framer #(
       hunt_count_q   <= '0;
       hunt_expired_q <= 1'b0;
     end else if (!hunt_expired_q) begin
+      hunt_count_q <= hunt_count_q + 24'd1;
       if (hunt_count_q >= hunt_limit) hunt_expired_q <= 1'b1;
-      else hunt_count_q <= hunt_count_q + 24'd1;
     end
   end
 

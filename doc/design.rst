@@ -283,16 +283,20 @@ command, because every unload beat carries its own bank.
 A run item is taken into the run expander when it reaches the head. A run of
 a partially overrun frame waits until its skip has been issued. A run with
 ``full`` set is taken at once, without waiting for its control item, because
-every packet of its frame is skipped whatever the verdict. Taking a run costs
-one cycle without unload beats. The expander sends up to two beats of the
-run per cycle. The beat after one at phase f and PSN q has phase f + W and
-PSN q when f + W < P, and phase f + W - P and PSN q + 1 otherwise, so the
-phase stays between 0 and P - 1. Every beat of a run has ``shifted`` equal
-to zero, ``has_next`` set when the beat runs past the end of its packet and
-is not the last beat of the run, and ``done`` set when it holds the end of
-its packet. Only the run of the frame that the ingest is still receiving can
-get ahead of its input. The expander compares the runs taken with the runs
-written, and sends a beat of that run only after the ingest has received it.
+every packet of its frame is skipped whatever the verdict. Taking a run
+costs one cycle without unload beats. The expander sends up to two beats of
+the run per cycle. The beat after one at phase f and PSN q has phase f + W
+and PSN q when f + W < P, and phase f + W - P and PSN q + 1 otherwise, so
+the phase stays between 0 and P - 1. The phases of both beats come from sums
+formed side by side (f + W, f + 2W, and the same less P or 2P), with the
+offsets W - P, 2W - P and 2W - 2P registered when the run is taken, so the
+second beat's wrap does not wait for the first. Every beat of a run has
+``shifted`` equal to zero, ``has_next`` set when the beat runs past the end
+of its packet and is not the last beat of the run, and ``done`` set when it
+holds the end of its packet. Only the run of the frame that the ingest is
+still receiving can get ahead of its input. The expander compares the runs
+taken with the runs written, and sends a beat of that run only after the
+ingest has received it.
 
 Each issued skip of a partially overrun frame enters a skip list of four PSN
 ranges, and such a skip item waits while the list is full. A released beat

@@ -291,21 +291,40 @@ module sw_slot_sched #(
     end
   end
 
+  // The checked node's map and slot are picked a cycle ahead, for vnode + 1
+  // or for node 0 before the pass, so the node mux is not in series with the
+  // overlap compares. Picked by decode, because vnode is wider than the node
+  // range.
+  logic [NODE_W-1:0] pick_node;
+
+  assign pick_node = (vstate == V_NODES) ? vnode + 1'b1 : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_enable <= 1'b0;
+      own_count  <= '0;
+      own_offset <= '0;
+      own_end    <= '0;
+    end else begin
+      own_enable <= 1'b0;
+      own_count  <= '0;
+      own_offset <= '0;
+      own_end    <= '0;
+      for (int n = 0; n < NODES; n++) begin
+        if (pick_node == NODE_W'(n)) begin
+          own_enable <= reg_map[vbank][n].enable;
+          own_count  <= reg_map[vbank][n].count;
+          own_offset <= slot_start[n];
+          own_end    <= slot_end[n];
+        end
+      end
+    end
+  end
+
   always_comb begin
-    // Selected by decode, because vnode is wider than the node range
-    own_enable = 1'b0;
-    own_count  = '0;
-    own_offset = '0;
-    own_end    = '0;
     own_len_ok = 1'b0;
     for (int n = 0; n < NODES; n++) begin
-      if (vnode == NODE_W'(n)) begin
-        own_enable = reg_map[vbank][n].enable;
-        own_count  = reg_map[vbank][n].count;
-        own_offset = slot_start[n];
-        own_end    = slot_end[n];
-        own_len_ok = len_ok[n];
-      end
+      if (vnode == NODE_W'(n)) own_len_ok = len_ok[n];
     end
 
     for (int n = 0; n < NODES; n++) begin

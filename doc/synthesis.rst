@@ -300,15 +300,69 @@ step of RTL changes.
      - -0.992 ns (small), -1.702 ns (large)
      - Small: sequencer run expansion (``run_phase``). Large: source burst
        address (``frame_words`` into ``u_rd/load_addr``)
+   * - Same RTL, after changes in other units, with the ten worst endpoints
+       reported
+     - -0.410 ns (small)
+     - Sequencer last-beat test (``beat_index``) into the unload queue's
+       fetch position
+   * - Sequencer last beat from a down-counter of the beats left
+     - -1.580 ns (small)
+     - Sequencer run expansion (``run_phase`` to ``run_phase``)
+   * - Run expansion phases from sums formed side by side
+     - 0.287 ns (small)
+     - Source fetch address (``frame_words`` into ``fetch_addr``)
+   * - Framer hunt counter stepped apart from its limit compare
+     - 0.373 ns (small), -2.058 ns (large)
+     - Small: source fetch address. Large: source burst address, then the
+       slot scheduler's node pass (``vnode`` into ``wait_count``, -0.175 ns)
+   * - Slot scheduler's checked node picked a cycle ahead of its checks
+     - 0.881 ns (small), -1.164 ns (large)
+     - Small: sequencer beat queue count (``rd_psn`` into ``count``). Large:
+       source burst address only
 
 Each figure was measured by ``make synth-small`` or ``make synth-large`` on
 the RTL of that step, except the third, which came from the same script with
-a longer path report. Setup timing is not closed. Synthesis relaxes the whole
-clock once one path misses it by far, so the large build's figure for the
+a longer path report. The small build meets the setup target. The large build
+misses it only on the source's burst address. Among its ten worst endpoints,
+the closest of the scan path units is the sequencer's beat read position
+(``beat_rd``) at 0.179 ns. Synthesis relaxes the whole clock once one path
+misses it by far, so the scan path units of the large build must be timed
+again once the source path meets. The large build's figure for the
 source path is worse than the source reaches when the same script
-synthesizes it alone (12.5 ns met with 1.19 ns to spare). The next changes are
-the sequencer's two-beat run expansion, which steps the phase twice through
-a compare and a subtraction in one cycle, and the source path in context.
+synthesizes it alone (12.5 ns met with 1.19 ns to spare).
+
+The table gives the cells of the units changed by the last four steps, from
+the runs of those steps. The large build was not synthesized before the
+framer step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Small, before the steps
+     - Small, last step
+     - Large, framer step
+     - Large, last step
+   * - ``sw_shift_seq``
+     - 46,676
+     - 46,914
+     - 46,121
+     - 46,315
+   * - ``sw_slot_sched``
+     - 3,608
+     - 3,643
+     - 23,181
+     - 23,455
+   * - ``sw_framer``
+     - 4,764
+     - 4,794
+     - 4,984
+     - 5,027
+
+Slack also moves between runs of unchanged units, because synthesis trades
+spare time for area across the whole design. The source fetch address went
+from 0.373 ns to 0.959 ns in the small build between the last two steps with
+no change to the source.
 
 6 Not Run
 =========

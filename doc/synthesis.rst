@@ -128,33 +128,33 @@ in every cycle.
 =========
 
 The figures come from ``make synth-small`` and ``make synth-large`` at the
-default ``MEMORY_MAX_BITS`` of 4,096. Slack is the worst setup slack of paths
-captured by each clock, with ideal clocks and wires estimated by fan-out.
-"Before" is the design before the response path change (four-packet node
-window, unload in the command stream, egress output queue) and the timing
-changes of section 5. "After" is the design with them, before the last change
-to the redundancy analysis (a fail presented while it is busy), which adds a
-few gates to one state decision and was not synthesized in the full builds.
-The table gives the totals.
+default ``MEMORY_MAX_BITS`` of 4,096. Slack is the worst setup slack of the
+paths captured by each clock, with ideal clocks. The first slack row
+estimates every wire from the area of the whole top, as synthesis does for
+all its reports. The second counts the load of the pins alone. "Before" is
+the design before the response path change (four-packet node window, unload
+in the command stream, egress output queue) and the timing changes of
+section 5. "Release" is the design as it stands, with both. The table gives
+the totals.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Large, before
-     - Large, after
+     - Large, release
      - Small, before
-     - Small, after
+     - Small, release
    * - Cells
      - 3,346,937
-     - 2,387,112
+     - 2,388,071
      - 303,664
-     - 261,489
+     - 261,327
    * - Flops
      - 574,751
-     - 428,572
+     - 428,692
      - 54,101
-     - 50,555
+     - 50,671
    * - SRAM macros
      - 6
      - 16
@@ -162,21 +162,31 @@ The table gives the totals.
      - 14
    * - Area (um2, cells and macros)
      - 54,557,362
-     - 40,535,994
+     - 40,528,519
      - 5,414,460
-     - 5,421,108
+     - 5,422,138
    * - Worst setup slack, ``clk``
      - -2.394 ns
-     - -1.702 ns
+     - 0.369 ns
      - -2.053 ns
-     - -0.992 ns
+     - 1.257 ns
+   * - Worst setup slack, ``clk``, no wires
+     - not measured
+     - 4.693 ns
+     - not measured
+     - 4.554 ns
    * - Worst setup slack, ``tck``
      - 9.751 ns
      - 9.751 ns
      - 9.754 ns
      - 9.754 ns
+   * - Failing endpoints
+     - not counted
+     - none
+     - not counted
+     - none
 
-The table gives the cells per unit after the change, summed over the unit's
+The table gives the cells per unit of the release, summed over the unit's
 instances.
 
 .. list-table::
@@ -186,48 +196,49 @@ instances.
      - Large
      - Small
    * - ``sw_node`` (48 and 6 nodes)
-     - 2,044,718
-     - 141,206
+     - 2,045,035
+     - 140,842
    * - ``sw_shift_seq``
-     - 46,265
-     - 46,724
+     - 46,193
+     - 46,898
    * - ``sw_bist_group`` (8 and 2 groups, with BIRA)
-     - 98,462
-     - 18,716
+     - 98,638
+     - 18,756
    * - ``sw_repair_chain`` (8 and 2 chains)
-     - 41,835
-     - 5,311
+     - 41,789
+     - 5,310
    * - ``sw_egress``
-     - 38,533
-     - 12,803
+     - 38,370
+     - 12,775
    * - ``sw_tap_cfg``
-     - 26,612
-     - 5,385
+     - 26,632
+     - 5,339
    * - ``sw_slot_sched``
-     - 23,172
-     - 3,584
+     - 23,506
+     - 3,620
    * - ``sw_fuse_ctrl``
-     - 20,522
-     - 9,262
+     - 20,515
+     - 9,191
    * - ``sw_axi_src``
-     - 6,639
-     - 6,609
+     - 6,726
+     - 6,740
    * - ``sw_framer``
-     - 4,988
-     - 4,770
+     - 4,948
+     - 4,783
    * - ``sw_regs``
-     - 3,236
-     - 3,220
+     - 3,265
+     - 3,215
    * - Trees (fan-out and merge)
      - 15,801
      - 1,318
    * - Top-level glue and reset synchronizers
-     - 16,329
-     - 2,581
+     - 16,653
+     - 2,540
 
-The node falls from 63,919 to 42,598 cells in the large build (33 %) and from
-36,778 to 23,534 in the small build (36 %). The table gives each node's
-submodules per node, before and after, as cells and flops. The fail log is
+The node fell from 63,919 to 42,598 cells in the large build (33 %) and from
+36,778 to 23,534 in the small build (36 %) with the response path change.
+The table gives each node's submodules per node, before and after that
+change, as cells and flops, from the ``make synth`` runs of that change. The fail log is
 the node's ``sw_ram_1r1w`` of 32 entries, counted as the node total less the
 other submodules.
 
@@ -274,9 +285,9 @@ queues that now hold the capture-window lag once for all nodes.
 5 Timing Closure
 ================
 
-The setup target is zero or more slack on both clocks at the slow corner,
-at the stated periods. The table lists the worst ``clk`` slack after each
-step of RTL changes.
+The setup target is zero or more slack on both clocks at the slow corner, at
+the stated periods, in ``make synth`` of both builds. The table lists the
+worst ``clk`` slack after each step of RTL changes.
 
 .. list-table::
    :header-rows: 1
@@ -305,17 +316,18 @@ step of RTL changes.
      - -0.992 ns (small), -1.702 ns (large)
      - Small: sequencer run expansion (``run_phase``). Large: source burst
        address (``frame_words`` into ``u_rd/load_addr``)
+   * - Same RTL after later changes in other units, ten worst endpoints
+       reported
+     - -0.410 ns (small), -1.801 ns (large)
+     - Small: sequencer last-beat test (``beat_index``) into the unload
+       queue's fetch position. Large: sequencer run expansion
    * - Source body request decided from the beat count a cycle early, body
        address and next frame address registered
      - -0.773 ns (small), -3.011 ns (large)
-     - Small: sequencer stimulus FIFO (``u_beat_queue``) from the ingest beat
-       index. Large: sequencer run expansion (``run_phase``)
-   * - Same RTL, after changes in other units, with the ten worst endpoints
-       reported
-     - -0.410 ns (small)
-     - Sequencer last-beat test (``beat_index``) into the unload queue's
-       fetch position
-   * - Sequencer last beat from a down-counter of the beats left
+     - Small: sequencer stimulus FIFO from the ingest beat index. Large:
+       sequencer run expansion
+   * - Sequencer last beat from a down-counter of the beats left (scan path
+       units alone, without the source step)
      - -1.580 ns (small)
      - Sequencer run expansion (``run_phase`` to ``run_phase``)
    * - Run expansion phases from sums formed side by side
@@ -323,94 +335,59 @@ step of RTL changes.
      - Source fetch address (``frame_words`` into ``fetch_addr``)
    * - Framer hunt counter stepped apart from its limit compare
      - 0.373 ns (small), -2.058 ns (large)
-     - Small: source fetch address. Large: source burst address, then the
-       slot scheduler's node pass (``vnode`` into ``wait_count``, -0.175 ns)
+     - Small: source fetch address. Large: source burst address
    * - Slot scheduler's checked node picked a cycle ahead of its checks
      - 0.881 ns (small), -1.164 ns (large)
-     - Small: sequencer beat queue count (``rd_psn`` into ``count``). Large:
-       source burst address only
+     - Small: sequencer beat queue count. Large: source burst address
+   * - Release: the source step and the scan path steps together
+     - 1.257 ns (small), 0.369 ns (large)
+     - Small: source next frame address (``frame_words`` into
+       ``next_frame_addr``). Large: sequencer unload queue count
+       (``buf_head`` into ``count``)
 
 Each figure was measured by ``make synth-small`` or ``make synth-large`` on
 the RTL of that step, except the third, which came from the same script with
-a longer path report. The small build meets the setup target. The large build
-misses it only on the source's burst address. Among its ten worst endpoints,
-the closest of the scan path units is the sequencer's beat read position
-(``beat_rd``) at 0.179 ns. Synthesis relaxes the whole clock once one path
-misses it by far, so the scan path units of the large build must be timed
-again once the source path meets. The large build's figure for the
-source path is worse than the source reaches when the same script
-synthesizes it alone (12.5 ns met with 1.19 ns to spare).
+a longer path report. The source step and the three scan path steps were
+made side by side and measured apart, so the rows between them do not
+contain each other's changes. The release meets the setup target on both
+clocks of both builds, and no endpoint fails.
 
-The table gives the cells of the units changed by the last four steps, from
-the runs of those steps. The large build was not synthesized before the
-framer step.
+The table lists the closest endpoints of the release in the large build.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Small, before the steps
-     - Small, last step
-     - Large, framer step
-     - Large, last step
-   * - ``sw_shift_seq``
-     - 46,676
-     - 46,914
-     - 46,121
-     - 46,315
-   * - ``sw_slot_sched``
-     - 3,608
-     - 3,643
-     - 23,181
-     - 23,455
-   * - ``sw_framer``
-     - 4,764
-     - 4,794
-     - 4,984
-     - 5,027
+   * - Endpoint
+     - Slack
+   * - ``u_shift_seq/u_unload_queue/count``
+     - 0.369 ns
+   * - ``u_axi_src/next_frame_addr``
+     - 0.427 ns
+   * - ``u_shift_seq/u_beat_queue/count``
+     - 0.553 ns
+   * - ``g_group[6].u_bist_group/fail_total``
+     - 0.586 ns
 
-Slack also moves between runs of unchanged units, because synthesis trades
-spare time for area across the whole design. The source fetch address went
-from 0.373 ns to 0.959 ns in the small build between the last two steps with
-no change to the source.
+The sequencer's run expansion stepped the phase twice per cycle through a
+compare and a subtraction. It now forms phase + W and phase + 2W, each less
+0, P or 2P, side by side from offsets registered when the run is loaded, and
+reads the wraps from the sign bits. The frame's last beat is an equality on
+a down-counter instead of an adder and compare. The source decides its body
+request from the beat count a cycle before the header decision and
+registers the body address and the next frame address. The framer's hunt
+counter counts while the limit has not expired and the compare only sets the
+expiry, and the slot scheduler registers the node under check a cycle ahead
+of its checks. No latency at the ports changed.
 
-In the large build the source's burst address path ran from
-``frame_words`` through the body request decision and then along the
-incrementer that forms the body address, into the segment register of the
-burst engine. After the last step no endpoint of the source, the register
-block, the TAP, the BIST groups, the repair chains or the fuse controller
-fails in either build. The summary of each run counts the failing endpoints
-per instance. The table lists them for the last step.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Instance
-     - Large build
-     - Small build
-   * - ``u_shift_seq``
-     - 11, worst -3.011 ns
-     - 388, worst -0.773 ns
-   * - ``u_framer``
-     - 5, worst -1.005 ns
-     - none
-
-The framer's failing endpoints are its hunt counter, whose path starts at
-the HUNT_LIMIT register of the register block and runs through the compare
-with the limit and the counter's increment in one cycle. The sequencer's
-RTL did not change in the last step, yet its worst path in the large build
-went from -1.801 ns, in a ``make synth-large`` run of the design just before
-the step, to -3.011 ns. Synthesis trades spare time for area
-against its own layout estimate, which called the clock met in both runs,
-while the figures here time the netlist with ideal clocks and wires
-estimated from the area of the whole design. A long path can therefore move
-between runs when other logic changes. The next changes are the sequencer's
-two-beat run expansion, which steps the phase twice through a compare and a
-subtraction in one cycle, and the framer's hunt counter.
-
-The source gained 73 flops for the registered decision, body length and the
-two addresses, and grew from 6,619 to 6,772 cells in the large build and
-from 6,590 to 6,717 in the small build.
+Slack moves between runs of units whose RTL did not change, because
+synthesis trades spare time for area across the whole design. The
+sequencer's run expansion went from -1.801 ns to -3.011 ns in the large
+build between two runs that changed only the source, and the source's fetch
+address moved by 0.6 ns in the small build between two runs that changed
+only the scan path. The wire estimate from the area of the whole top
+lengthens every wire of a large top. Without wires the same netlists have
+4.554 ns (small) and 4.693 ns (large) of slack, and the routed runs of
+section 6 have more than 2.6 ns at the slow corner.
 
 6 Layout
 ========

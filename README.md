@@ -134,9 +134,9 @@ requirements are shown beside the figure.
 | BIRA repairs of maps that the exhaustive search can repair, unit testbench | 1,630 of 1,630 (100 %), no unsafe repair | at least 99 % | `make bira-rate` |
 | Memory repair at the top level, small build, 1,007 random maps with fails | 865 of 865 repairable maps repaired (100 %), no unsafe repair | at least 99 % | `make mem-campaign` |
 | Power-up repair, large build, full image (62 records), copy A uncorrectable in every word, read latency 150 cycles | 9,960 cycles | within 12,000 cycles | `make powerup` |
-| Small build synthesis at the slow corner | 261,489 cells, 50,555 flops, 14 SRAM macros, worst `clk` setup slack -0.992 ns | 0 ns or more | `make synth-small` |
-| Large build synthesis at the slow corner | 2,387,112 cells, 428,572 flops, 16 SRAM macros, worst `clk` setup slack -1.702 ns | 0 ns or more | `make synth-large` |
-| Scan node cells, large build (48 nodes) | 2,044,718, from 3,068,096 before the response path change | | `make synth-large` |
+| Small build synthesis at the slow corner | 261,327 cells, 50,671 flops, 14 SRAM macros, worst `clk` setup slack 1.257 ns (4.554 ns without wires), `tck` 9.754 ns | 0 ns or more | `make synth-small` |
+| Large build synthesis at the slow corner | 2,388,071 cells, 428,692 flops, 16 SRAM macros, worst `clk` setup slack 0.369 ns (4.693 ns without wires), `tck` 9.751 ns | 0 ns or more | `make synth-large` |
+| Scan node cells, large build (48 nodes) | 2,045,035, from 3,068,096 before the response path change | | `make synth-large` |
 | RTL line and branch coverage, small build | 98.9 % of lines, 98.8 % of branches after exclusions, 41 of 49 cover points hit | 90 % each, every cover point | `make coverage` |
 | Mutants (30 drawn) | 26 killed, 2 proved equivalent, 2 waived | every mutant killed or proved, at most 2 waived | `make mutants` |
 | Gate-level test `basic`, small-build netlist | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
@@ -154,13 +154,12 @@ gives the synthesis figures per unit and per node submodule.
 Each line is a missed target, a feature not yet built, a failing or missing
 check, or a weakness found by a probe or by reasoning.
 
-1. Setup timing is not closed. The worst `clk` slack at the slow corner is
-   -0.992 ns in the small build (`make synth-small`), on the sequencer's
-   run expansion (`run_phase`), and -1.702 ns in the large build
-   (`make synth-large`), on the source's burst address. The fuse
-   controller's CRC, the
-   source's burst address and length, the register counters, the analysis
-   subset and the framer's width select were fixed in this release.
+1. Setup timing meets the clocks in synthesis with little margin in the
+   large build: 0.369 ns on the sequencer's unload queue count, 0.427 ns on
+   the source's next frame address and 0.586 ns on the BIST fail totals
+   (`make synth-large`). Slack moves by up to 1.2 ns between synthesis runs
+   of units whose RTL did not change, because synthesis trades spare time
+   for area across the whole design.
 2. `make pnr` runs no antenna check and no DRC or LVS of the GDS beyond the
    router's own DRC. It lays out the large build unit by unit, without its
    distribution and merge trees, reset synchronizers and top-level glue,
@@ -176,7 +175,7 @@ check, or a weakness found by a probe or by reasoning.
    32-entry fail log, the per-chain fail counts and chain lengths, the two
    banks' maps and the slot assembly make up the rest and are required
    features.
-4. The sequencer grew from 18,935 to 46,724 cells in the small build
+4. The sequencer grew from 18,935 to 46,898 cells in the small build
    (`make synth-small`) with its stimulus, control and unload queues. The
    stimulus FIFO of 128 beats is built from flops because each of its banks
    is below the macro threshold.
@@ -277,12 +276,11 @@ check, or a weakness found by a probe or by reasoning.
     sweep a write over a fixed range of cycles around the event, and a
     clear that lands ahead of a frame's compare can only be told from one
     that lands after it by the order of the outcomes over the sweep.
-30. Synthesis and the layout's timer disagree on the same netlist.
-    Synthesis estimates every wire from the area of the whole block, which
-    for the small build adds about 5 ns to its worst path: the same
-    synthesized netlist has +4.69 ns of setup slack when synthesis times it
-    without wires, and every `make pnr` run has positive setup slack at both
-    corners after routing. The setup figures of item 1 are therefore the
-    synthesis estimate, not the routed result.
+30. Synthesis estimates every wire from the area of the whole top, which
+    makes its setup figures pessimistic for a large top: the small build
+    has 1.257 ns of slack with that estimate and 4.554 ns with the load of
+    the pins alone (`make synth-small`), and the routed runs of `make pnr`
+    have more slack than either. The layout's timer and synthesis were seen
+    to time one path of the same netlist 5.5 ns apart.
 31. The router's DRC report holds at most 20,000 violations, so `make pnr`
     counts no more than that in a run.

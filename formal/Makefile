@@ -11,6 +11,16 @@ BUILD  ?= $(ROOT)/build/formal
 SEED   ?= 1
 PROOFS := framer_relock slot_bits
 
+# Tasks of each proof by target. CI runs prove, cover-ci and sim.
+framer_relock_PROVE := prove crc payload
+framer_relock_CI    := cover
+framer_relock_COVER := cover cover_payload
+framer_relock_DEEP  := crc_payload full
+slot_bits_PROVE     := prove
+slot_bits_CI        :=
+slot_bits_COVER     := cover
+slot_bits_DEEP      :=
+
 include $(ROOT)/tools/tools.mk
 
 OUT := $(abspath $(BUILD))
@@ -19,13 +29,17 @@ OUT := $(abspath $(BUILD))
 framer_relock_MODULES := sw_framer sw_delin sw_crc32c
 slot_bits_MODULES     := sw_node sw_node_cmp sw_node_regs sw_node_resp
 
-.PHONY: all prove cover sim clean FORCE
+.PHONY: all prove cover cover-ci deep sim crc-equiv clean FORCE
 
-all: prove sim
+tasks = $(foreach proof,$(PROOFS),$(addprefix task-$(proof)-,$($(proof)_$(1))))
 
-prove: $(PROOFS:%=prove-%)
-cover: $(PROOFS:%=cover-%)
-sim:   $(PROOFS:%=sim-%)
+all: prove cover-ci sim
+
+prove:    crc-equiv $(call tasks,PROVE)
+cover-ci: $(call tasks,CI)
+cover:    $(call tasks,COVER)
+deep:     $(call tasks,DEEP)
+sim:      $(PROOFS:%=sim-%)
 
 # ----------------------------------------------------------------------------
 # Proofs
@@ -44,11 +58,30 @@ define sby_task
 	[ $$rc -eq 0 ] && [ "$${status%% *}" = PASS ]
 endef
 
-prove-%: FORCE
-	$(call sby_task,$*,prove)
+define task_rule
+task-$(1)-$(2): FORCE
+	$$(call sby_task,$(1),$(2))
+endef
 
-cover-%: FORCE
-	$(call sby_task,$*,cover)
+$(foreach proof,$(PROOFS),\
+  $(foreach task,$(sort $($(proof)_PROVE) $($(proof)_COVER) $($(proof)_DEEP)),\
+    $(eval $(call task_rule,$(proof),$(task)))))
+
+# The CRC module is linear, so the BDDs of its miter against the bit-serial
+# CRC-32C collapse to a constant at once, where SAT solvers stall on the XOR
+# trees. The check passes only on UNSATISFIABLE for the miter's two outputs.
+crc-equiv: FORCE
+	@mkdir -p $(OUT)
+	@start=$$(date +%s); \
+	( cd framer_relock && yosys -q -s crc_equiv.ys -p "write_aiger $(OUT)/crc_equiv.aig" && \
+	  yosys-abc -c "read $(OUT)/crc_equiv.aig; print_stats; strash; collapse; strash; orpos; sat" ) \
+	  > $(OUT)/crc_equiv.log 2>&1; \
+	rc=$$?; seconds=$$(( $$(date +%s) - start )); \
+	outputs=$$(grep -o -E "i/o = +[0-9]+/ +[0-9]+" $(OUT)/crc_equiv.log | grep -o -E "[0-9]+$$"); \
+	result=$$(grep -o -E "^(UN)?SATISFIABLE" $(OUT)/crc_equiv.log | tail -n 1); \
+	echo "crc_equiv: $${result:-NO RESULT} on $${outputs:-no} outputs, exit $$rc, $$seconds s" | \
+	  tee $(OUT)/crc_equiv.result; \
+	[ $$rc -eq 0 ] && [ "$$result" = UNSATISFIABLE ] && [ "$$outputs" = 2 ]
 
 # ----------------------------------------------------------------------------
 # Simulation

@@ -1,29 +1,54 @@
 # ============================================================================
-# framer_relock.sby : bounded relock proof of the framer
+# framer_relock.sby : bounded relock proofs of the framer
 # ============================================================================
 
 [tasks]
 prove
-deep
+crc
+payload
 cover
+cover_payload
+crc_payload
+full
 
 [options]
 prove: mode bmc
-prove: depth 42
-deep: mode bmc
-deep: depth 44
+prove: depth 44
+crc: mode bmc
+crc: depth 18
+payload: mode bmc
+payload: depth 58
 cover: mode cover
-cover: depth 43
+cover: depth 44
+cover_payload: mode cover
+cover_payload: depth 58
+crc_payload: mode bmc
+crc_payload: depth 26
+full: mode bmc
+full: depth 42
 
 [engines]
 prove: abc bmc3
-deep: abc bmc3
+crc: smtbmc yices
+payload: abc bmc3
 cover: smtbmc yices
+cover_payload: smtbmc yices
+crc_payload: smtbmc yices
+full: abc bmc3
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
+prove: read_slang -D FORMAL -D SYNTHESIS -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
+cover: read_slang -D FORMAL -D SYNTHESIS -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
+crc: read_slang -D FORMAL -D SYNTHESIS -G CRC_LEMMA=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
+payload: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
+cover_payload: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
+crc_payload: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_LEMMA=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
+full: read_slang -D FORMAL -D SYNTHESIS --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
 prep -top sw_framer_relock
-
+prove: cutpoint w:u_framer.trk_crc_ok
+cover: cutpoint w:u_framer.trk_crc_ok
+payload: cutpoint w:u_framer.trk_crc_ok
+cover_payload: cutpoint w:u_framer.trk_crc_ok
 [files]
 ../../rtl/sw_pkg.sv
 ../../rtl/sw_types.svh

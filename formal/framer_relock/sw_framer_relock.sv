@@ -8,6 +8,10 @@ module sw_framer_relock #(
     parameter type fstream_t = sw_build_pkg::fstream_t,
     parameter type fdesc_t = sw_build_pkg::fdesc_t,
     parameter int unsigned PAYLOAD_MAX_BITS = 0,
+    parameter int unsigned FIXED_PLEN = 0,
+    parameter bit CRC_CUT = 1'b0,
+    parameter bit CRC_FIELD_FREE = CRC_CUT,
+    parameter bit CRC_LEMMA = 1'b0,
     localparam int unsigned W = CFG.bus_width,
     localparam int unsigned COUNT_W = sw_pkg::SW_COUNT_W,
     localparam int unsigned SEQ_W = sw_pkg::SW_SEQ_W
@@ -43,6 +47,7 @@ module sw_framer_relock #(
   // Most tester frames by which a recorded frame may trail
   localparam int unsigned SEQ_LAG_MAX = 3;
   localparam int unsigned SEQ_WINDOW_MIN = 8;
+  localparam int unsigned FIXED_LIMIT = (FIXED_PLEN == 0) ? 0 : PAYLOAD_MAX_BITS / FIXED_PLEN;
 
   typedef enum logic [1:0] {
     FIELD_SYNC    = 2'd0,
@@ -52,18 +57,8 @@ module sw_framer_relock #(
   } field_e;
 
   // --------------------------------------------------------------------------
-  // Reference CRCs
+  // Reference header check
   // --------------------------------------------------------------------------
-
-  function automatic logic [31:0] crc_beat(logic [31:0] crc, logic [W-1:0] data);
-    logic [31:0] value;
-    value = crc;
-    for (int i = 0; i < W; i++) begin
-      if (value[0] ^ data[i]) value = (value >> 1) ^ 32'h82F6_3B78;
-      else value = value >> 1;
-    end
-    return value;
-  endfunction
 
   function automatic logic [7:0] header_check(logic [31:0] header);
     logic [7:0] crc;
@@ -76,11 +71,32 @@ module sw_framer_relock #(
   endfunction
 
   // --------------------------------------------------------------------------
+  // Bank settings
+  // --------------------------------------------------------------------------
+
+  // With FIXED_PLEN set, both banks are valid with the same packet width and
+  // the count limit that fills PAYLOAD_MAX_BITS, so the framer sees constants
+  bank_t [1:0] bank_use;
+
+  always_comb begin
+    bank_use = bank;
+    if (FIXED_PLEN != 0) begin
+      for (int b = 0; b < 2; b++) begin
+        bank_use[b].valid = 1'b1;
+        bank_use[b].plen  = PLEN_W'(FIXED_PLEN);
+        bank_use[b].limit = COUNT_W'(FIXED_LIMIT);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Tester stream
   // --------------------------------------------------------------------------
 
   field_e               field_q;
+  field_e               field;
   logic   [INDEX_W-1:0] index_q;
+  logic   [INDEX_W-1:0] index;
   logic   [ BITS_W-1:0] bits_left_q;
   logic   [       31:0] header_q;
   logic   [       31:0] crc_q;
@@ -88,22 +104,29 @@ module sw_framer_relock #(
   logic                 legal_q;
   logic   [      W-1:0] tester_data;
   logic                 tester_beat;
-  logic                 frame_start;
+  logic                 legal_start;
   logic                 legal_now;
   logic   [COUNT_W-1:0] count_use;
   logic   [       31:0] header_new;
   logic   [ BITS_W-1:0] payload_bits;
   logic   [      W-1:0] payload_mask;
   logic   [       31:0] crc_final;
+  logic   [       31:0] header_crc;
+  logic   [       31:0] beat_crc;
   logic                 in_valid;
   logic   [      W-1:0] in_data;
 
-  assign frame_start = (field_q == FIELD_SYNC) && (index_q == '0);
-  assign legal_now = legal_q || (go_legal && frame_start);
+  // The legal stream starts with a new frame in any cycle, and a frame cut
+  // short by the start is left unfinished as noise
+  assign legal_start = go_legal && !legal_q;
+  assign legal_now = legal_q || go_legal;
   assign tester_beat = legal_now || noise_valid;
+  assign field = legal_start ? FIELD_SYNC : field_q;
+  assign index = legal_start ? '0 : index_q;
 
-  assign count_use = (count_pick > bank[tester_bank].limit) ? bank[tester_bank].limit : count_pick;
-  assign payload_bits = BITS_W'(count_use) * BITS_W'(bank[tester_bank].plen);
+  assign count_use = (count_pick > bank_use[tester_bank].limit) ?
+      bank_use[tester_bank].limit : count_pick;
+  assign payload_bits = BITS_W'(count_use) * BITS_W'(bank_use[tester_bank].plen);
 
   always_comb begin
     header_new        = '0;
@@ -121,12 +144,33 @@ module sw_framer_relock #(
 
   assign crc_final = ~crc_q;
 
+  // The frame CRC uses the design's CRC module in the same word and beat
+  // split as the trackers, so the solver compares like with like. The crc
+  // task proves the module equal to the bit-serial CRC-32C.
+  sw_crc32c #(
+      .DATA_W(32)
+  ) u_header_crc (
+      .crc_in (SW_CRC32C_INIT),
+      .data   (header_q),
+      .crc_out(header_crc)
+  );
+
+  sw_crc32c #(
+      .DATA_W(W)
+  ) u_beat_crc (
+      .crc_in (crc_q),
+      .data   (tester_data),
+      .crc_out(beat_crc)
+  );
+
+  // Once the framer's CRC is cut free, the tester's CRC field may be free as
+  // well, which only widens the streams
   always_comb begin
-    unique case (field_q)
-      FIELD_SYNC:    tester_data = SW_SYNC_WORD[W*index_q+:W];
-      FIELD_HEADER:  tester_data = header_q[W*index_q+:W];
+    unique case (field)
+      FIELD_SYNC:    tester_data = SW_SYNC_WORD[W*index+:W];
+      FIELD_HEADER:  tester_data = header_q[W*index+:W];
       FIELD_PAYLOAD: tester_data = payload & payload_mask;
-      default:       tester_data = crc_final[W*index_q+:W];
+      default:       tester_data = CRC_FIELD_FREE ? payload : crc_final[W*index+:W];
     endcase
   end
 
@@ -141,31 +185,29 @@ module sw_framer_relock #(
       legal_q     <= 1'b0;
     end else if (tester_beat) begin
       legal_q <= legal_now;
-      index_q <= index_q + 1'b1;
+      field_q <= field;
+      index_q <= index + 1'b1;
 
-      unique case (field_q)
+      unique case (field)
         FIELD_SYNC: begin
-          if (index_q == '0) begin
+          if (index == '0) begin
             header_q    <= header_new;
             bits_left_q <= payload_bits;
             seq_q       <= seq_q + 1'b1;
           end
-          if (index_q == INDEX_W'(WORD_BEATS - 1)) begin
-            field_q <= FIELD_HEADER;
-            crc_q   <= SW_CRC32C_INIT;
-          end
+          if (index == INDEX_W'(WORD_BEATS - 1)) field_q <= FIELD_HEADER;
         end
 
         FIELD_HEADER: begin
-          crc_q <= crc_beat(crc_q, tester_data);
-          if (index_q == INDEX_W'(WORD_BEATS - 1)) begin
+          if (index == INDEX_W'(WORD_BEATS - 1)) begin
+            crc_q   <= header_crc;
             field_q <= (bits_left_q == '0) ? FIELD_CRC : FIELD_PAYLOAD;
             index_q <= '0;
           end
         end
 
         FIELD_PAYLOAD: begin
-          crc_q   <= crc_beat(crc_q, tester_data);
+          crc_q   <= beat_crc;
           index_q <= '0;
           if (bits_left_q <= BITS_W'(W)) begin
             field_q     <= FIELD_CRC;
@@ -176,7 +218,7 @@ module sw_framer_relock #(
         end
 
         default: begin
-          if (index_q == INDEX_W'(WORD_BEATS - 1)) field_q <= FIELD_SYNC;
+          if (index == INDEX_W'(WORD_BEATS - 1)) field_q <= FIELD_SYNC;
         end
       endcase
     end
@@ -196,6 +238,7 @@ module sw_framer_relock #(
   logic             locked;
   logic             prov;
   logic             hunt_expired;
+  logic             idle;
   sw_events_t       events;
 
   sw_framer #(
@@ -208,7 +251,7 @@ module sw_framer_relock #(
       .rst_n       (rst_n),
       .in_valid    (in_valid),
       .in_data     (in_data),
-      .bank        (bank),
+      .bank        (bank_use),
       .seq_window  (seq_window),
       .hunt_limit  (hunt_limit),
       .out         (out),
@@ -218,6 +261,7 @@ module sw_framer_relock #(
       .locked      (locked),
       .prov        (prov),
       .hunt_expired(hunt_expired),
+      .idle        (idle),
       .events      (events)
   );
 
@@ -233,8 +277,8 @@ module sw_framer_relock #(
   for (genvar b = 0; b < 2; b++) begin : g_frame_beats
     logic [BITS_W-1:0] bits;
 
-    assign bits = BITS_W'(bank[b].limit) * BITS_W'(bank[b].plen);
-    assign frame_beats[b] = bank[b].valid ?
+    assign bits = BITS_W'(bank_use[b].limit) * BITS_W'(bank_use[b].plen);
+    assign frame_beats[b] = bank_use[b].valid ?
         BITS_W'(3 * WORD_BEATS) + ((bits + BITS_W'(W - 1)) >> LOG_W) : '0;
   end
 
@@ -292,20 +336,89 @@ module sw_framer_relock #(
 
   assign record_lag = seq_history_q[LOCK_LATENCY-2] - u_framer.p_frame_desc.seq;
 
+  // Tester frames as the trackers see them. A tracker frame is the tester's
+  // own when it was accepted at the last header beat of a legal frame and
+  // ends at that frame's last CRC beat.
+  logic                    header_end;
+  logic                    crc_end;
+  logic [LOCK_LATENCY-2:0] header_end_q;
+  logic [LOCK_LATENCY-2:0] crc_end_q;
+  logic [             1:0] own_frame_q;
+  logic [             1:0] own_frame_end;
+
+  assign header_end = legal_now && (field == FIELD_HEADER) && (index == INDEX_W'(WORD_BEATS - 1));
+  assign crc_end = legal_now && (field == FIELD_CRC) && (index == INDEX_W'(WORD_BEATS - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_end_q <= '0;
+      crc_end_q    <= '0;
+    end else begin
+      header_end_q <= {header_end_q[LOCK_LATENCY-3:0], header_end};
+      crc_end_q    <= {crc_end_q[LOCK_LATENCY-3:0], crc_end};
+    end
+  end
+
+  for (genvar t = 0; t < 2; t++) begin : g_own_frame
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) own_frame_q[t] <= 1'b0;
+      else if (u_framer.trk_accept[t]) own_frame_q[t] <= header_end_q[LOCK_LATENCY-2];
+    end
+
+    assign own_frame_end[t] = u_framer.trk_frame_end[t] && own_frame_q[t] &&
+        crc_end_q[LOCK_LATENCY-2];
+  end
+
+  // Tester CRC as the trackers see it, for the per-beat check of the lemma
+  logic [LOCK_LATENCY-2:0][31:0] crc_history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) crc_history_q <= '0;
+    else crc_history_q <= {crc_history_q[LOCK_LATENCY-3:0], crc_q};
+  end
+
+  // Tester beats, headers and fields as the trackers see them. These carry
+  // the alignment of a tester frame, so that each step of the lemma compares
+  // one beat of CRC. They need no reset, because they are read only for
+  // tester frames.
+  logic   [LOCK_LATENCY-2:0][W-1:0] data_history_q;
+  logic   [LOCK_LATENCY-2:0][ 31:0] header_history_q;
+  field_e                           field_history_q  [LOCK_LATENCY-1];
+
+  always_ff @(posedge clk) begin
+    data_history_q     <= {data_history_q[LOCK_LATENCY-3:0], tester_data};
+    header_history_q   <= {header_history_q[LOCK_LATENCY-3:0], header_q};
+    field_history_q[0] <= field;
+    for (int i = 1; i < LOCK_LATENCY - 1; i++) field_history_q[i] <= field_history_q[i-1];
+  end
+
+  // Lock on a frame that ended before the legal stream reached the trackers
+  logic noise_end;
+  logic noise_locked_q;
+
+  assign noise_end = u_framer.ref_load && u_framer.p_crc_ok &&
+      !(started_q && (run_q >= RUN_W'(LOCK_LATENCY - 1)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) noise_locked_q <= 1'b0;
+    else if (noise_end) noise_locked_q <= 1'b1;
+  end
+
   // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
 
 `ifdef FORMAL
-  // Reset in the first cycle only
+  // Reset in the first cycle only, or never for the CRC lemma, which starts
+  // from any state
   logic init_q = 1'b0;
 
   always_ff @(posedge clk) init_q <= 1'b1;
 
   always_comb begin
-    if (!init_q)
-      assume (!rst_n);
-      else assume (rst_n);
+    if (CRC_LEMMA) assume (rst_n);
+    else if (!init_q) assume (!rst_n);
+    else assume (rst_n);
   end
 
   always_ff @(posedge clk) begin
@@ -318,35 +431,118 @@ module sw_framer_relock #(
   end
 
   always_comb begin
-    assume (bank[tester_bank].valid);
+    assume (bank_use[tester_bank].valid);
     assume (seq_window >= 8'(SEQ_WINDOW_MIN));
     for (int b = 0; b < 2; b++) begin
-      assume (bank[b].plen >= PLEN_W'(W));
-      assume (bank[b].plen <= PLEN_W'(CFG.packet_max));
-      assume (BITS_W'(bank[b].limit) * BITS_W'(bank[b].plen) <= BITS_W'(PAYLOAD_MAX_BITS));
+      assume (bank_use[b].plen >= PLEN_W'(W));
+      assume (bank_use[b].plen <= PLEN_W'(CFG.packet_max));
+      assume (BITS_W'(bank_use[b].limit) * BITS_W'(bank_use[b].plen) <=
+              BITS_W'(PAYLOAD_MAX_BITS));
     end
-    if (u_framer.ref_load) assume ((record_lag != '0) && (record_lag <= SEQ_W'(SEQ_LAG_MAX)));
+    if (u_framer.ref_load && !CRC_LEMMA)
+      assume ((record_lag != '0) && (record_lag <= SEQ_W'(SEQ_LAG_MAX)));
+  end
+
+  // Under CRC_CUT the tracker verdicts are cut free, and a tester frame must
+  // pass. The CRC lemma proves that from any state.
+  for (genvar t = 0; t < 2; t++) begin : g_own_frame_checks
+    always_comb begin
+      if (CRC_CUT && own_frame_end[t]) assume (u_framer.trk_crc_ok[t]);
+    end
+  end
+
+  // Tester frames for the lemma. These registers start cleared, while every
+  // other register starts free, so only frames whose start the trace holds
+  // are tracked.
+  logic                    lemma_clean_q = 1'b0;
+  logic [LOCK_LATENCY-2:0] lemma_header_end_q = '0;
+  logic [LOCK_LATENCY-2:0] lemma_crc_end_q = '0;
+  logic [             1:0] lemma_own_q = '0;
+  logic [             1:0] lemma_own_end;
+
+  always_ff @(posedge clk) begin
+    if (legal_now && (field == FIELD_SYNC) && (index == '0)) lemma_clean_q <= 1'b1;
+    lemma_header_end_q <= {lemma_header_end_q[LOCK_LATENCY-3:0], header_end && lemma_clean_q};
+    lemma_crc_end_q    <= {lemma_crc_end_q[LOCK_LATENCY-3:0], crc_end && lemma_clean_q};
+  end
+
+  for (genvar t = 0; t < 2; t++) begin : g_lemma
+    always_ff @(posedge clk) begin
+      if (u_framer.trk_accept[t]) lemma_own_q[t] <= lemma_header_end_q[LOCK_LATENCY-2];
+    end
+
+    always_ff @(posedge clk) begin
+      if (CRC_LEMMA && u_framer.trk_accept[t] && lemma_header_end_q[LOCK_LATENCY-2])
+        a_own_header : assert (u_framer.s3_header_q == header_history_q[LOCK_LATENCY-2]);
+      if (CRC_LEMMA && lemma_own_q[t] && u_framer.trk_in_frame[t]) begin
+        a_own_beat : assert (u_framer.s3_valid_q && (u_framer.s3_data_q == data_history_q[LOCK_LATENCY-2]));
+        a_own_field : assert (u_framer.g_tracker[t].u_delin.in_crc ==
+                              (field_history_q[LOCK_LATENCY-2] == FIELD_CRC));
+      end
+    end
+
+    assign lemma_own_end[t] = u_framer.trk_frame_end[t] && lemma_own_q[t] &&
+        lemma_crc_end_q[LOCK_LATENCY-2];
+
+    // The running CRC of a tester frame matches beat by beat, which gives the
+    // solver one beat of CRC to compare at a time
+    always_ff @(posedge clk) begin
+      if (CRC_LEMMA && lemma_own_q[t] && u_framer.trk_in_frame[t])
+        a_own_frame_crc : assert (u_framer.g_tracker[t].u_delin.crc_q == crc_history_q[LOCK_LATENCY-2]);
+      if (CRC_LEMMA && lemma_own_end[t]) a_own_frame_passes : assert (u_framer.trk_crc_ok[t]);
+      if (CRC_LEMMA) c_own_frame_end : cover (lemma_own_end[t]);
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n && checked) a_relock : assert (relocked);
-    if (rst_n) c_relock_by_adoption : cover (started_q && u_framer.adopt_done);
-    if (rst_n) c_false_sync_after_start : cover (started_q && u_framer.swap);
-    if (rst_n) c_lock_lost_at_start : cover (started_q && u_framer.lock_loss && run_q < 8);
-    if (rst_n) c_check_after_lock_loss : cover (checked && lost_since_start_q);
+    if (!CRC_LEMMA) begin
+      if (rst_n && checked) a_relock : assert (relocked);
+      if (rst_n) c_relock_by_adoption : cover (started_q && u_framer.adopt_done);
+      if (rst_n) c_false_sync_after_start : cover (started_q && u_framer.swap);
+      if (rst_n) c_lock_lost_at_start : cover (started_q && u_framer.lock_loss && run_q < 8);
+      if (rst_n) c_check_after_lock_loss : cover (checked && lost_since_start_q);
+      // The payload task's noise is too short to forge a frame, and a false
+      // sync inside payload needs payload
+      if (rst_n && (PAYLOAD_MAX_BITS == 0))
+        c_check_after_noise_lock : cover (checked && noise_locked_q);
+      if (rst_n && (PAYLOAD_MAX_BITS != 0))
+        c_payload_false_sync : cover (started_q && u_framer.deliver_accept &&
+            !header_end_q[LOCK_LATENCY-2] &&
+            (run_q >= RUN_W'(2 * WORD_BEATS + LOCK_LATENCY - 1)));
+    end
   end
 `else
+  for (genvar t = 0; t < 2; t++) begin : g_own_frame_checks
+    a_own_frame_crc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      own_frame_q[t] && u_framer.trk_in_frame[t] |->
+      u_framer.g_tracker[t].u_delin.crc_q == crc_history_q[LOCK_LATENCY-2]);
+    a_own_frame_passes :
+    assert property (@(posedge clk) disable iff (!rst_n) own_frame_end[t] |-> u_framer.trk_crc_ok[t]);
+    a_own_header :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      u_framer.trk_accept[t] && header_end_q[LOCK_LATENCY-2] |->
+      u_framer.s3_header_q == header_history_q[LOCK_LATENCY-2]);
+    a_own_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      own_frame_q[t] && u_framer.trk_in_frame[t] |->
+      u_framer.s3_valid_q && u_framer.s3_data_q == data_history_q[LOCK_LATENCY-2]);
+    a_own_field :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      own_frame_q[t] && u_framer.trk_in_frame[t] |->
+      u_framer.g_tracker[t].u_delin.in_crc == (field_history_q[LOCK_LATENCY-2] == FIELD_CRC));
+  end
   a_relock :
   assert property (@(posedge clk) disable iff (!rst_n) checked |-> relocked);
   m_record_from_tester :
   assume property (@(posedge clk)
     rst_n && u_framer.ref_load |-> record_lag != '0 && record_lag <= SEQ_W'(SEQ_LAG_MAX));
   m_bank_valid :
-  assume property (@(posedge clk) rst_n |-> bank[tester_bank].valid);
+  assume property (@(posedge clk) rst_n |-> bank_use[tester_bank].valid);
   m_payload_short :
   assume property (@(posedge clk)
-    rst_n |-> BITS_W'(bank[0].limit) * BITS_W'(bank[0].plen) <= BITS_W'(PAYLOAD_MAX_BITS) &&
-    BITS_W'(bank[1].limit) * BITS_W'(bank[1].plen) <= BITS_W'(PAYLOAD_MAX_BITS));
+    rst_n |-> BITS_W'(bank_use[0].limit) * BITS_W'(bank_use[0].plen) <= BITS_W'(PAYLOAD_MAX_BITS) &&
+    BITS_W'(bank_use[1].limit) * BITS_W'(bank_use[1].plen) <= BITS_W'(PAYLOAD_MAX_BITS));
   m_window :
   assume property (@(posedge clk) rst_n |-> seq_window >= 8'(SEQ_WINDOW_MIN));
 `endif

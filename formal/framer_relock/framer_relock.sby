@@ -25,7 +25,7 @@ cover_payload: depth 58
 crc_payload: mode bmc
 crc_payload: depth 26
 full: mode bmc
-full: depth 42
+full: depth 43
 
 [engines]
 prove: abc bmc3

@@ -145,8 +145,8 @@ module sw_framer_relock #(
   assign crc_final = ~crc_q;
 
   // The frame CRC uses the design's CRC module in the same word and beat
-  // split as the trackers, so the solver compares like with like. The crc
-  // task proves the module equal to the bit-serial CRC-32C.
+  // split as the trackers, so the solver compares like with like. The
+  // crc-equiv check proves the module equal to the bit-serial CRC-32C.
   sw_crc32c #(
       .DATA_W(32)
   ) u_header_crc (

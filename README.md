@@ -133,7 +133,7 @@ requirements are shown beside the figure.
 | Scan node cells, large build (48 nodes) | 2,044,718, from 3,068,096 before the response path change | | `make synth-large` |
 | RTL line and branch coverage, small build | 98.9 % of lines, 98.8 % of branches after exclusions, 41 of 49 cover points hit | 90 % each, every cover point | `make coverage` |
 | Mutants (30 drawn) | 26 killed, 2 proved equivalent, 2 waived | every mutant killed or proved, at most 2 waived | `make mutants` |
-| Formal proofs | framer relock to depth 42 and slot bit accounting to depth 15, both pass | | `make formal` |
+| Formal proofs | framer relock to depth 44 (frames of COUNT zero) and 58 (one 64-bit packet, false sync in payload), CRC lemma to depth 18 from any state, slot bit accounting to depth 15, all pass, 472 s in all | | `make formal` |
 
 The campaign counts a frame as flagged when its record reports CRCE or ADOPT,
 or when it is counted in a later record's missing count. doc/synthesis.rst

@@ -143,7 +143,7 @@ requirements are shown beside the figure.
 | Control outputs after reset from X, small-build netlist | none unknown, with either reset released first | every control output known | `make gate` |
 | Equivalence of the synthesized small build with its RTL | equivalent, 2,293 outputs and 2,548 macro pins, 279 s | equal | `make equiv` |
 | Equivalence of synthesized large-build units with their RTL | 10 of 10 equivalent | equal | `make equiv-units` |
-| Formal proofs | framer relock to depth 42 and slot bit accounting to depth 15, both pass | | `make formal` |
+| Formal proofs | framer relock to depth 44 (frames of COUNT zero) and 58 (one 64-bit packet, false sync in payload), CRC lemma to depth 18 from any state, slot bit accounting to depth 15, all pass, 472 s in all | | `make formal` |
 
 The campaign counts a frame as flagged when its record reports CRCE or ADOPT,
 or when it is counted in a later record's missing count. doc/synthesis.rst
@@ -197,14 +197,20 @@ check, or a weakness found by a probe or by reasoning.
 8. A TAP host that drives TMS in the first two TCK cycles after `trst_n`
    rises is ignored for those cycles, because of the release synchronizer
    (interface specification, resets).
-9. The framer relock proof in `make formal` is bounded at depth 42 and
-   covers frames of COUNT zero after at most 12 cycles of noise. A separate
-   task at depth 44, not in CI, allows 14 cycles of noise and includes a
-   framer locked on a frame forged in the noise. No proof covers frames with
-   payload (a 32-bit payload did not decide step 38) or a burst that hits a
-   framer locked on the tester's frames. A frame forged from noise that
-   carries a SEQ the tester sends later defeats the two-frame bound, as the
-   specification's SEQ rules allow.
+9. The framer relock proofs in `make formal` are bounded. Frames of COUNT
+   zero are proved to depth 44 (noise of up to 13 cycles after reset, which
+   holds a frame forged in the noise), and frames of one 64-bit packet, the
+   smallest that holds a false sync in payload, to depth 58 (noise of up to
+   11 cycles, where a campaign burst spans at most 5 beats). Both cut the
+   trackers' CRC verdicts and assume that the tester's own frames pass.
+   That lemma is proved from any state for frames of COUNT zero, but for
+   64-bit frames it was not decided (`make -C formal deep`, steps 0 to 21
+   of 26 in 2,400 s), so the payload proof holds only under it, and
+   `make -C formal deep` fails. Other packet sizes, frames longer than 20
+   beats, idle cycles in the legal stream and a burst that hits a framer
+   locked on the tester's frames are not covered. A frame forged from noise
+   that carries a SEQ the tester sends later defeats the two-frame bound,
+   as the specification's SEQ rules allow.
 10. The top-level testbench runs in Verilator, and coverage is measured, on
     the small build only. The large build's Verilator model did not finish
     compiling within an hour on this machine.
@@ -284,3 +290,11 @@ check, or a weakness found by a probe or by reasoning.
     to time one path of the same netlist 5.5 ns apart.
 31. The router's DRC report holds at most 20,000 violations, so `make pnr`
     counts no more than that in a run.
+32. With frames of one 64-bit packet, 12 cycles of noise that forge a
+    complete FIRST frame (valid header check and CRC) on the bank the
+    tester does not use, followed by a false sync in the next tester frame,
+    keep lock away past two frame lengths. The framer follows sections 6.3
+    and 6.4 of the interface specification: the second tracker's frame
+    passes one cycle before the provisional frame fails and is dropped
+    (`formal/README.rst`, section 3.7). Noise must forge 40 check bits for
+    this, so the bit-error campaign does not meet it.

@@ -488,17 +488,26 @@ pnr:
 # ============================================================================
 
 # The simulator counts no coverage, so the benches are also built in Verilator
-# with line, branch and user coverage. Top-level tests run on one build only.
+# with line, branch and user coverage. Top-level tests run on both builds.
 COVER_DIR        := $(BUILD)/coverage
-COVER_BUILD      := small
+COVER_BUILDS     := small large
 COVER_LIST       := dv/coverage/sw_psn_cover.f
 COVER_EXCLUSIONS := dv/coverage/exclusions
+COVER_NOT_RUN    := dv/coverage/not_run
 COVER_REPORT     := python3 dv/coverage/report.py
 COVER_MERGE      ?= verilator_coverage
 COVER_TIMEOUT    ?= 600
+COVER_BUILD_JOBS ?= 4
 
 COVER_FLAGS := --binary --timing --assert --timescale 1ns/1ps \
   --coverage-line --coverage-user -x-assign unique -x-initial unique -Wno-fatal
+
+# Model options per build
+# The large model keeps its loops as loops and is compiled at -O1, with its
+# construction code at -O0. Unrolled and at the default -Os its C++ did not
+# finish compiling within the time that the whole coverage run may take.
+COVER_MODEL_FLAGS_small :=
+COVER_MODEL_FLAGS_large := --unroll-count 1 -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0'
 
 # Every variable without an initial value starts random, drawn from the seed
 COVER_PLUSARGS = +verilator+seed+$(1) +verilator+rand+reset+2
@@ -506,6 +515,7 @@ COVER_PLUSARGS = +verilator+seed+$(1) +verilator+rand+reset+2
 .PHONY: cover-runs
 
 coverage: check-tests
+	@test -f $(COVER_NOT_RUN) || { echo "coverage: $(COVER_NOT_RUN) is missing" >&2; exit 1; }
 	@rm -rf $(COVER_DIR)/run $(COVER_DIR)/merged.dat $(COVER_DIR)/annotate
 	@mkdir -p $(COVER_DIR)/run $(COVER_DIR)/model
 	$(MAKE) --no-print-directory -O -j$(JOBS) COVER_RUNS_MK=$(TEST_DIR)/runs.mk cover-runs
@@ -513,51 +523,65 @@ coverage: check-tests
 	  || { echo "coverage: no run wrote coverage data" >&2; exit 1; }
 	$(COVER_MERGE) --write $(COVER_DIR)/merged.dat $(COVER_DIR)/run/*.dat
 	$(COVER_MERGE) --annotate $(COVER_DIR)/annotate $(COVER_DIR)/merged.dat > /dev/null
+	@for group in $(COVER_BUILDS) unit; do \
+	  rm -f $(COVER_DIR)/$$group.dat; \
+	  files=$$(awk -v group=$$group -v dir=$(COVER_DIR)/run \
+	    '$$4 == group { print dir "/" $$1 ".dat" }' $(COVER_DIR)/runs.txt | xargs -r ls 2> /dev/null); \
+	  if [ -n "$$files" ]; then $(COVER_MERGE) --write $(COVER_DIR)/$$group.dat $$files || exit 1; fi; \
+	done
 	@$(COVER_REPORT) --data $(COVER_DIR)/merged.dat --runs $(COVER_DIR)/runs.txt \
-	  --run-dir $(COVER_DIR)/run --known $(KNOWN_LIST) --exclusions $(COVER_EXCLUSIONS) \
-	  --known-unhit dv/coverage/known_unhit \
+	  --run-dir $(COVER_DIR)/run --model-dir $(COVER_DIR)/model \
+	  --known $(KNOWN_LIST) --not-run $(COVER_NOT_RUN) \
+	  --exclusions $(COVER_EXCLUSIONS) --known-unhit dv/coverage/known_unhit \
 	  --cover-source dv/coverage/sw_psn_cover.sv --uncovered $(COVER_DIR)/uncovered.txt \
+	  $(foreach group,$(COVER_BUILDS) unit,--group-data $(group)=$(COVER_DIR)/$(group).dat) \
 	  | tee $(COVER_DIR)/report.txt
 
 ifneq ($(COVER_RUNS_MK),)
 include $(COVER_RUNS_MK)
 
-COVER_TOP_RUNS := $(foreach run,$(TOP_RUNS),$(if $(filter $(COVER_BUILD),$($(run)_BUILD)),$(run)))
+# Runs of $(COVER_NOT_RUN) stay out of the model runs, and the report lists
+# them as not run with their reason.
+COVER_SKIPPED  := $(shell awk '{ sub(/\#.*/, "") } NF >= 4 { print $$1 "_" $$2 "_" $$3 }' $(COVER_NOT_RUN))
+COVER_LISTED   := $(foreach run,$(TOP_RUNS),$(if $(filter $(COVER_BUILDS),$($(run)_BUILD)),$(run)))
+COVER_TOP_RUNS := $(filter-out $(COVER_SKIPPED),$(COVER_LISTED))
 cover_unit_model = $(basename $(notdir $($(1)_LIST)))
 
-# $(call cover_model_rule,NAME,FILE_LISTS,TOP,BUILD_JOBS)
+# $(call cover_model_rule,NAME,FILE_LISTS,TOP,BUILD_JOBS,FLAGS)
 # A model that does not build leaves its runs failed, and the others go on.
 define cover_model_rule
 $(COVER_DIR)/model/$(1).rc: FORCE
-	@rm -f $$@
-	$(VERILATOR) $(COVER_FLAGS) --build-jobs $(4) --top-module $(3) \
+	@rm -f $$@ $$(@:.rc=.time)
+	SECONDS=0; \
+	$(VERILATOR) $(COVER_FLAGS) $(5) --build-jobs $(4) --top-module $(3) \
 	  -Mdir $(COVER_DIR)/model/$(1) -o V$(3) $(addprefix -f ,$(2)) \
-	  > $(COVER_DIR)/model/$(1).log 2>&1; echo $$$$? > $$@
+	  > $(COVER_DIR)/model/$(1).log 2>&1; echo $$$$? > $$@; echo $$$$SECONDS > $$(@:.rc=.time)
 endef
 
 # $(call cover_run_rule,KEY,MODEL,TOP,SEED,PLUSARGS)
 define cover_run_rule
 $(COVER_DIR)/run/$(1).rc: $(COVER_DIR)/model/$(2).rc
-	@rm -f $$@ $$(@:.rc=.log) $$(@:.rc=.dat)
+	@rm -f $$@ $$(@:.rc=.log) $$(@:.rc=.dat) $$(@:.rc=.time)
 	@echo "coverage run $(1)"
 	@if [ "$$$$(cat $$<)" != 0 ]; then \
 	  echo "model $(2) did not build, see $(COVER_DIR)/model/$(2).log" > $$(@:.rc=.log); \
 	  echo 1 > $$@; exit 0; fi; \
+	SECONDS=0; \
 	timeout $(COVER_TIMEOUT) $(COVER_DIR)/model/$(2)/V$(3) $(5) \
 	  $(call COVER_PLUSARGS,$(4)) +verilator+coverage+file+$$(@:.rc=.dat) \
-	  > $$(@:.rc=.log) 2>&1; echo $$$$? > $$@
+	  > $$(@:.rc=.log) 2>&1; echo $$$$? > $$@; echo $$$$SECONDS > $$(@:.rc=.time)
 endef
 
-$(eval $(call cover_model_rule,top_$(COVER_BUILD),$(call rtl_list,$(COVER_BUILD)) $(TB_LIST) $(COVER_LIST),$(TB_TOP),$(JOBS)))
+$(foreach build,$(COVER_BUILDS),$(eval $(call cover_model_rule,top_$(build),$(call rtl_list,$(build)) $(TB_LIST) $(COVER_LIST),$(TB_TOP),$(COVER_BUILD_JOBS),$(COVER_MODEL_FLAGS_$(build)))))
 $(foreach model,$(sort $(foreach run,$(UNIT_RUNS),$(call cover_unit_model,$(run))|$($(run)_LIST)|$($(run)_TOP))),\
   $(eval $(call cover_model_rule,$(word 1,$(subst |, ,$(model))),$(word 2,$(subst |, ,$(model))),$(word 3,$(subst |, ,$(model))),2)))
 $(foreach run,$(COVER_TOP_RUNS),\
-  $(eval $(call cover_run_rule,$(run),top_$(COVER_BUILD),$(TB_TOP),$($(run)_SEED),+TEST=$($(run)_NAME) +seed=$($(run)_SEED) $($(run)_ARGS))))
+  $(eval $(call cover_run_rule,$(run),top_$($(run)_BUILD),$(TB_TOP),$($(run)_SEED),+TEST=$($(run)_NAME) +seed=$($(run)_SEED) $($(run)_ARGS))))
 $(foreach run,$(UNIT_RUNS),\
   $(eval $(call cover_run_rule,$(run),$(call cover_unit_model,$(run)),$($(run)_TOP),$($(run)_SEED),+seed=$($(run)_SEED))))
 
 cover-runs: $(COVER_TOP_RUNS:%=$(COVER_DIR)/run/%.rc) $(UNIT_RUNS:%=$(COVER_DIR)/run/%.rc)
-	@printf '%s\n' $(foreach run,$(COVER_TOP_RUNS),"$(run) top $($(run)_NAME) $($(run)_BUILD) $($(run)_SEED)") \
+	@printf '%s\n' $(foreach run,$(COVER_LISTED),"$(run) top $($(run)_NAME) $($(run)_BUILD) $($(run)_SEED)") \
 	  $(foreach run,$(UNIT_RUNS),"$(run) unit $($(run)_NAME) unit $($(run)_SEED)") \
 	  > $(COVER_DIR)/runs.txt
 endif

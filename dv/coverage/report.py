@@ -126,6 +126,19 @@ def read_runs(path):
     return runs
 
 
+def read_not_run(path):
+    entries = {}
+    with open(path, encoding="utf-8") as text:
+        for number, line in enumerate(text, 1):
+            fields = line.split("#", 1)[0].split(None, 3)
+            if not fields:
+                continue
+            if len(fields) < 4:
+                sys.exit(f"{path}:{number}: not <test> <build> <seed> <reason>")
+            entries[tuple(fields[:3])] = fields[3].strip()
+    return entries
+
+
 def read_known(path):
     known = {}
     if path and Path(path).exists():
@@ -184,6 +197,9 @@ def main():
     parser.add_argument("--run-dir", required=True)
     parser.add_argument("--known", default="")
     parser.add_argument("--known-unhit", default="")
+    parser.add_argument("--not-run", default="")
+    parser.add_argument("--model-dir", default="")
+    parser.add_argument("--group-data", action="append", default=[], metavar="NAME=FILE")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-source", required=True)
     parser.add_argument("--rtl", default="rtl")
@@ -191,19 +207,44 @@ def main():
     args = parser.parse_args()
 
     failures = []
+    notes = []
+
+    # Models
+    if args.model_dir:
+        print(f"{'model':<34} {'time/s':>6}  result")
+        for rc_file in sorted(Path(args.model_dir).glob("*.rc")):
+            time_file = rc_file.with_suffix(".time")
+            seconds = time_file.read_text().strip() if time_file.exists() else "-"
+            rc = rc_file.read_text().strip()
+            print(f"{rc_file.stem:<34} {seconds:>6}  {'built' if rc == '0' else 'FAILED, exit ' + rc}")
+        print()
 
     # Runs
     known = read_known(args.known)
-    print(f"{'run':<34} {'build':<6} {'seed':<6} {'result':<8} detail")
+    not_run = read_not_run(args.not_run) if args.not_run else {}
+    listed = set()
+    skipped = 0
+    print(f"{'run':<34} {'build':<6} {'seed':<6} {'time/s':>6}  {'result':<8} detail")
     for run in read_runs(args.runs):
-        ok, detail = judge(run, args.run_dir)
         entry = (run["name"], run["build"] if run["kind"] == "top" else "unit", run["seed"])
-        state = "pass" if ok else "FAIL"
-        if not ok and entry in known:
-            state, detail = "known", known[entry]
-        elif not ok:
-            failures.append(f"run {run['key']} failed ({detail})")
-        print(f"{run['name']:<34} {entry[1]:<6} {run['seed']:<6} {state:<8} {detail}")
+        listed.add(entry)
+        seconds = "-"
+        if entry in not_run:
+            state, detail = "not run", not_run[entry]
+            skipped += 1
+        else:
+            ok, detail = judge(run, args.run_dir)
+            time_file = Path(args.run_dir) / (run["key"] + ".time")
+            seconds = time_file.read_text().strip() if time_file.exists() else "-"
+            state = "pass" if ok else "FAIL"
+            if not ok and entry in known:
+                state, detail = "known", known[entry]
+            elif not ok:
+                failures.append(f"run {run['key']} failed ({detail})")
+        print(f"{run['name']:<34} {entry[1]:<6} {run['seed']:<6} {seconds:>6}  {state:<8} {detail}")
+    for entry in sorted(set(not_run) - listed):
+        failures.append(f"not-run entry {' '.join(entry)} matches no run of the test list")
+    print(f"{skipped} top-level runs not run in Verilator")
     print()
 
     # Points of the RTL
@@ -250,6 +291,24 @@ def main():
         branch_hit, branch_all = units[unit]["branch"]
         print(f"{unit:<10} {figure(line_hit, line_all)} {line_hit:>5}/{line_all:<5} "
               f"{figure(branch_hit, branch_all)} {branch_hit:>5}/{branch_all:<5}")
+    print()
+
+    # The same points, hit by the runs of each build alone
+    counted = {place for place in points
+               if place[0].startswith(args.rtl.rstrip("/") + "/") and not excluded(rules, place[0], place[1], count=False)}
+    print(f"{'runs':<10} {'line':>8} {'points':>11} {'branch':>8} {'points':>11}")
+    for item in args.group_data:
+        name, _, path = item.partition("=")
+        if not Path(path).exists():
+            failures.append(f"no coverage data for the {name} runs")
+            continue
+        hit = {place for place, count in read_points(path)[0].items() if count > 0 and place in counted}
+        row = []
+        for kind in ("line", "branch"):
+            total = sum(1 for place in counted if place[3] == kind)
+            found = sum(1 for place in hit if place[3] == kind)
+            row.append(f"{figure(found, total)} {found:>5}/{total:<5}")
+        print(f"{name:<10} {row[0]} {row[1]}")
     overall = units["overall"]
     for kind, goal in (("line", LINE_GOAL), ("branch", BRANCH_GOAL)):
         hit, total = overall[kind]
@@ -291,10 +350,14 @@ def main():
         print(f"{name:<28} {sum(hits):>10}{note}")
         if sum(hits) == 0 and name not in unhit_known:
             failures.append(f"cover point {name} was not hit")
+        elif sum(hits) > 0 and name in unhit_known:
+            notes.append(f"cover point {name} is listed as not reached but was hit")
     if not names:
         failures.append(f"no cover point found in {args.cover_source}")
     print()
 
+    for note in notes:
+        print("note: " + note)
     for failure in failures:
         print("FAIL: " + failure)
     print("coverage: " + ("FAILED" if failures else "passed"))

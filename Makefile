@@ -504,8 +504,8 @@ COVER_FLAGS := --binary --timing --assert --timescale 1ns/1ps \
 
 # Model options per build
 # The large model keeps its loops as loops and is compiled at -O1, with its
-# construction code at -O0. Unrolled and at the default -Os its C++ did not
-# finish compiling within the time that the whole coverage run may take.
+# construction code at -O0. Unrolled and at the default -Os its C++ compiled
+# far too slowly to fit the coverage run.
 COVER_MODEL_FLAGS_small :=
 COVER_MODEL_FLAGS_large := --unroll-count 1 -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0'
 
@@ -541,7 +541,10 @@ ifneq ($(COVER_RUNS_MK),)
 include $(COVER_RUNS_MK)
 
 # Runs of $(COVER_NOT_RUN) stay out of the model runs, and the report lists
-# them as not run with their reason.
+# them as not run with their reason. These are four TCK-paced runs of the
+# large build (tap_readback, tap_config_scan, tap_trst_guard and
+# reset_trst_only), which take a third of its run time and reach no point
+# that the other runs miss. They still run in make test.
 COVER_SKIPPED  := $(shell awk '{ sub(/\#.*/, "") } NF >= 4 { print $$1 "_" $$2 "_" $$3 }' $(COVER_NOT_RUN))
 COVER_LISTED   := $(foreach run,$(TOP_RUNS),$(if $(filter $(COVER_BUILDS),$($(run)_BUILD)),$(run)))
 COVER_TOP_RUNS := $(filter-out $(COVER_SKIPPED),$(COVER_LISTED))

@@ -634,14 +634,32 @@ table lists the points.
 ----------
 
 The simulator counts no coverage, so ``make coverage`` builds the top-level
-testbench and every unit testbench in Verilator with ``--coverage-line`` and
-``--coverage-user`` and runs them. Each bench gets its own model folder under
-``$(BUILD)/coverage/model``. The top-level tests of ``dv/tests.list`` run on
-the small build only, with ``sw_psn_cover`` bound in. Every unit run of
-``dv/unit.list`` runs, on both builds where the list has both. The coverage
-data of all runs is merged with ``verilator_coverage``. Every variable
-without an initial value starts random, drawn from the run's seed
-(``-x-initial unique`` and ``+verilator+rand+reset+2``).
+testbench of both builds and every unit testbench in Verilator with
+``--coverage-line`` and ``--coverage-user`` and runs them. Each bench gets
+its own model folder under ``$(BUILD)/coverage/model``, and ``sw_psn_cover``
+is bound into both top-level models. Every top-level test of
+``dv/tests.list`` runs on the build that the list names, except the runs
+listed with a reason in ``dv/coverage/not_run``. The report shows those runs
+as not run. Every unit run of ``dv/unit.list`` runs, on both builds where the
+list has both. Every variable without an initial value starts random, drawn
+from the run's seed (``-x-initial unique`` and ``+verilator+rand+reset+2``).
+
+The large model is built with options of its own
+(``COVER_MODEL_FLAGS_large`` in the Makefile). By default Verilator flattens
+the 48 nodes and eight BIST groups into one class and unrolls their loops,
+and that C++ compiled far too slowly at the default ``-Os`` to fit the
+coverage run. The large model is therefore verilated with
+``--unroll-count 1``, which keeps loops as loops, and its C++ is compiled at
+``-O1`` for the evaluation code and ``-O0`` for the construction code.
+Hierarchical verilation of the nodes and groups could not be used, because
+every node has its own ``INDEX``, the cover points reach into the nodes and
+the mailboxes, and Verilator failed on the nodes' structure parameters.
+
+The coverage data of all runs is merged with ``verilator_coverage``. A point
+is identified by its file, line, column and kind, so the points of one source
+line in the two builds are one point. The report also merges the top-level
+runs of each build and the unit runs apart, and gives their figures against
+the same points, to show what each adds.
 
 Verilator places a line point on every block of statements, every case item
 and every ``else if`` arm, and a branch point on each arm of every ``if`` (an
@@ -655,11 +673,12 @@ Each folder of ``rtl/`` is reported as a unit. A file of ``rtl/`` that has no
 point and no exclusion fails the target, so a file that no bench compiles
 cannot drop out of the figures unnoticed.
 
-The target fails when overall line or branch coverage is below 90%, when a
-cover point of section 3 was not hit, or when a run fails and is not listed
-in ``dv/known_failures.list``. A run passes as in ``make test``, and a run
-that fails writes no coverage data. ``COVER_TIMEOUT`` limits each run to
-600 s of wall-clock time.
+The target fails when the merged line or branch coverage is below 90%, when
+a cover point of section 3 was not hit, when a model does not build, or when
+a run fails and is not listed in ``dv/known_failures.list``. A run passes as
+in ``make test``, and a run that fails writes no coverage data. An entry of
+``dv/coverage/not_run`` that names no run of the test list also fails the
+target. ``COVER_TIMEOUT`` limits each run to 600 s of wall-clock time.
 
 4.2 Exclusions
 --------------
@@ -682,7 +701,7 @@ exclusion cannot drift onto other code. The table gives the exclusions.
      - Build parameters only
    * - ``rtl/common/macro_models/``
      - Simulation models of the SRAM macros, not design RTL
-   * - ``sw_clk_gate``, ``sw_rst_sync``
+   * - ``sw_clk_gate``
      - No instance in either build of this release
    * - Every ```ifndef SYNTHESIS`` block
      - Assertions and their shadow models, which synthesis never reads
@@ -702,10 +721,12 @@ exclusion cannot drift onto other code. The table gives the exclusions.
 5.1 Figures
 -----------
 
-The figures below come from the ``make coverage`` run of the final check of
-this release, on its RTL and testbench, in which every run passed or was a
-listed known failure. The table gives line and branch coverage per folder of
-``rtl/`` after the exclusions.
+The figures below come from the runs of ``make coverage`` on both builds, in
+which every run passed, was a listed known failure or was listed in
+``dv/coverage/not_run``. The runs were made with the model and run rules of
+``make coverage`` in parts, two runs at a time, and merged and reported with
+its commands. The table gives the merged line and branch coverage per folder
+of ``rtl/`` after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -738,8 +759,8 @@ listed known failure. The table gives line and branch coverage per folder of
    * - ``fuse``
      - 96.8%
      - 91 / 94
-     - 98.3%
-     - 226 / 230
+     - 99.1%
+     - 228 / 230
    * - ``node``
      - 100.0%
      - 88 / 88
@@ -773,17 +794,47 @@ listed known failure. The table gives line and branch coverage per folder of
    * - Overall
      - 98.9%
      - 724 / 732
-     - 98.8%
-     - 1,348 / 1,364
+     - 99.0%
+     - 1,350 / 1,364
 
 Line and branch coverage each meet the 90% goal overall and in every unit.
+The table below gives the same points as reached by the top-level runs of
+each build alone and by the unit runs alone. The large build's runs reach
+two branches of ``sw_fuse_load`` (``fuse_header_noise``) that no other run
+reaches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Line
+     - Line points
+     - Branch
+     - Branch points
+   * - Small build, top level
+     - 96.6%
+     - 707 / 732
+     - 96.0%
+     - 1,310 / 1,364
+   * - Large build, top level
+     - 96.3%
+     - 705 / 732
+     - 96.1%
+     - 1,311 / 1,364
+   * - Unit testbenches
+     - 96.6%
+     - 707 / 732
+     - 97.7%
+     - 1,332 / 1,364
 
 5.2 Cover Points
 ----------------
 
-Of the 49 cover points, 41 were hit in that run. The table lists the points
-that no run hit, with the reason found in the tests. Each is listed in
-``dv/coverage/known_unhit``, which ``make coverage`` reports apart.
+Of the 49 cover points, 42 were hit in that run. The table lists the points
+that are listed in ``dv/coverage/known_unhit``, which ``make coverage``
+reports apart, with the reason found in the tests. Of these,
+``c_end_held_by_egress`` is now hit by the large build's runs (14 hits), and
+the report notes it.
 
 .. list-table::
    :header-rows: 1
@@ -808,14 +859,58 @@ that no run hit, with the reason found in the tests. Each is listed in
    * - ``c_run_waits_input``
      - No top-level test overruns a frame and then pauses its input, which the sequencer unit bench does (idle_after_overrun)
 
+5.3 Cost
+--------
+
+The table gives the time and memory of the coverage models and runs, as
+recorded by the rules of ``make coverage``. The models were built with four
+C++ jobs. The machine was shared, with a load average of 10 to 50 on eight
+cores, so the wall-clock times are longer than on an idle machine. CPU and
+memory were read from the same builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - CPU time
+     - Peak memory
+   * - Small-build model
+     - 346 s
+     - 410 s
+     - 0.9 GB
+   * - Large-build model
+     - 605 s
+     - 1,087 s
+     - 3.1 GB
+   * - Small-build test list, 82 runs
+     - 600 s summed
+     - 498 s
+     - 0.1 GB per run
+   * - Large-build test list, 78 runs
+     - 2,861 s summed
+     - 2,144 s
+     - 0.1 GB per run
+   * - Unit models, 25 built two at a time
+     - 1,276 s
+     - not recorded
+     - not recorded
+
+The four large-build runs of ``dv/coverage/not_run`` took a further 1,010 s of
+CPU time (1,291 s summed wall time), and the longest of them, ``tap_readback``,
+took 481 s of its 600 s time-out.
+
 6 Not Measured
 ==============
 
 The following was not measured by ``make coverage``:
 
-* The top-level tests on the large build, ``efficiency`` included. The large
-  build is covered only by its unit runs, and its top-level model is not
-  built for coverage.
+* The top-level runs listed in ``dv/coverage/not_run``, each with its
+  reason. These are the large build's ``tap_readback``, ``tap_config_scan``,
+  ``tap_trst_guard`` and ``reset_trst_only``, which are paced by TCK and took
+  a third of the large model's run time. They ran once for this
+  measurement, passed and reached no point that the other runs miss. They
+  still run in ``make test``.
 * Toggle, expression and FSM coverage.
 * Functions of ``sw_pkg``, in which Verilator places no point.
 * Code inside ```ifndef SYNTHESIS`` blocks.

@@ -295,7 +295,8 @@ def main():
 
     # The same points, hit by the runs of each build alone
     counted = {place for place in points
-               if place[0].startswith(args.rtl.rstrip("/") + "/") and not excluded(rules, place[0], place[1], count=False)}
+               if place[0].startswith(args.rtl.rstrip("/") + "/")
+               and not excluded(rules, place[0], place[1], count=False)}
     print(f"{'runs':<10} {'line':>8} {'points':>11} {'branch':>8} {'points':>11}")
     for item in args.group_data:
         name, _, path = item.partition("=")

@@ -211,9 +211,15 @@ check, or a weakness found by a probe or by reasoning.
    locked on the tester's frames are not covered. A frame forged from noise
    that carries a SEQ the tester sends later defeats the two-frame bound,
    as the specification's SEQ rules allow.
-10. The top-level testbench runs in Verilator, and coverage is measured, on
-    the small build only. The large build's Verilator model did not finish
-    compiling within an hour on this machine.
+10. Coverage runs the large build's top-level tests in a Verilator model
+    with loops kept as loops (`--unroll-count 1`) and C++ at -O1, because
+    the default model compiled far too slowly. Its build (605 s on four
+    jobs) and its 78 runs (2,144 s of CPU) make `make coverage` longer, and
+    CI stays above its half-hour aim. The large build's `tap_readback`,
+    `tap_config_scan`, `tap_trst_guard` and `reset_trst_only` (1,010 s of
+    CPU) are not run in Verilator. They are listed with their reason in
+    `dv/coverage/not_run`, and each passed there once and reached no point
+    that other runs miss.
 11. The cover point `c_record_queue_full` is reached only on the large
     build (`record_queue_overflow`), which `make coverage` does not run, so
     it stays in `dv/coverage/known_unhit`.

@@ -1,10 +1,5 @@
 --timescale 1ns/1ps
-+incdir+rtl
-rtl/sw_pkg.sv
-rtl/build/large/sw_build_pkg.sv
-rtl/framer/sw_crc32c.sv
-rtl/framer/sw_delin.sv
-rtl/framer/sw_framer.sv
+-f rtl/framer/sw_framer.f
 dv/unit/framer/tb_framer_if.sv
 dv/unit/framer/tb_framer_pkg.sv
 dv/unit/framer/tb_framer_tests_pkg.sv

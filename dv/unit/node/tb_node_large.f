@@ -1,11 +1,4 @@
-+incdir+rtl
-rtl/sw_pkg.sv
-rtl/build/large/sw_build_pkg.sv
-rtl/common/sw_ram_1r1w.sv
-rtl/node/sw_node_cmp.sv
-rtl/node/sw_node_regs.sv
-rtl/node/sw_node_resp.sv
-rtl/node/sw_node.sv
+-f rtl/node/sw_node.f
 dv/unit/node/tb_node_if.sv
 dv/unit/node/tb_node_pkg.sv
 dv/unit/node/tb_node.sv

@@ -166,39 +166,30 @@ proc read_text {path} {
   return $text
 }
 
-# Ten worst endpoints per clock, worst first, from paths captured by that
-# clock. A unit synthesized as its own top can lack tck.
-set clock_slack {}
-foreach clock {clk tck} {
+# Worst setup slack of a clock from its path report, or none where the top
+# lacks the clock or the report has no slack.
+proc clock_slack {out clock name args} {
   if {[llength [get_clocks -quiet $clock]] == 0} {
-    lappend clock_slack $clock none
-    continue
+    return none
   }
-  set path_file [file join $out paths_$clock.rpt]
-  report_checks -to [get_clocks $clock] -group_count 10 -format full > $path_file
+  set path_file [file join $out $name]
+  report_checks -to [get_clocks $clock] {*}$args -format full > $path_file
   if {[regexp {(-?[0-9.]+)\s+slack} [read_text $path_file] -> slack]} {
-    lappend clock_slack $clock $slack
-  } else {
-    lappend clock_slack $clock none
+    return $slack
   }
+  return none
 }
 
-# The same worst path with the load of the pins alone. The wire estimate
-# above is taken from the area of the whole top, so the two bound the wires
-# that layout will give.
+# Ten worst endpoints per clock, worst first, from paths captured by that
+# clock. A unit synthesized as its own top can lack tck. The same worst path
+# is then timed with the load of the pins alone, because the wire estimate
+# is taken from the area of the whole top, and the two bound the wires that
+# layout will give.
+set clock_slack {}
 set clock_slack_pins {}
 foreach clock {clk tck} {
-  if {[llength [get_clocks -quiet $clock]] == 0} {
-    lappend clock_slack_pins $clock none
-    continue
-  }
-  set path_file [file join $out paths_${clock}_no_wires.rpt]
-  report_checks -to [get_clocks $clock] -no_wires -format full > $path_file
-  if {[regexp {(-?[0-9.]+)\s+slack} [read_text $path_file] -> slack]} {
-    lappend clock_slack_pins $clock $slack
-  } else {
-    lappend clock_slack_pins $clock none
-  }
+  lappend clock_slack $clock [clock_slack $out $clock paths_$clock.rpt -group_count 10]
+  lappend clock_slack_pins $clock [clock_slack $out $clock paths_${clock}_no_wires.rpt -no_wires]
 }
 
 # Every endpoint that misses its clock, one line each, and their count and

@@ -586,6 +586,7 @@ formal: FORCE
 
 # The small build is laid out whole and the large build unit by unit, one
 # run per file in syn/pnr. Runs go one after another, each on PNR_CORES.
+# The small build's synthesized netlist then runs the gate-level tests.
 PNR_DIR    := $(BUILD)/pnr
 PNR_CONFIG := syn/pnr
 PNR_RUNS   ?= framer regs axi_src node bist_group repair_chain fuse_ctrl \
@@ -598,7 +599,13 @@ pnr: check-pdk
 	  exit 1; fi
 	@$(pnr_tools_check)
 	$(MAKE) --no-print-directory -j1 $(PNR_RUNS:%=$(PNR_DIR)/%/equiv.rc)
-	$(PNR_CHECK) $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) | tee $(PNR_DIR)/check.txt
+	@status=0; \
+	$(PNR_CHECK) $(addprefix $(PNR_DIR)/,$(PNR_RUNS)) | tee $(PNR_DIR)/check.txt || status=1; \
+	if [ -n "$(filter small,$(PNR_RUNS))" ]; then \
+	  $(MAKE) --no-print-directory GATE_NETLIST=$(PNR_DIR)/small/synth/$(TOP).v \
+	    GATE_DIR=$(PNR_DIR)/small/gate gate || status=1; \
+	fi; \
+	exit $$status
 
 $(PNR_DIR)/%/run.rc: FORCE
 	@echo "pnr run $*"

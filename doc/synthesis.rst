@@ -502,9 +502,15 @@ fails a run on any of the following:
 * any line of these reports that it cannot parse,
 * an unrouted net, a supply net that is not joined, or a router DRC
   violation,
-* negative setup or hold slack at either corner.
+* negative setup or hold slack at either corner,
+* a routed netlist that the equivalence checker did not prove equal to the
+  RTL, or a missing verdict.
 
-It prints one row per run and ends with the count of runs that pass.
+Each routed netlist is proved equal to the RTL of its run by the
+equivalence checker, guided by the stages of the synthesis run behind it,
+with the SRAM macros compared at their pins. Only a proof passes. A
+difference, an undecided proof or a spent time budget fails the run. The
+check prints one row per run and ends with the count of runs that pass.
 ``make pnr`` fails when a run fails.
 
 6.4 Results

@@ -611,6 +611,10 @@ $(PNR_DIR)/%/run.rc: FORCE
 	@echo "pnr run $*"
 	@$(call pnr_run,$*,$(PNR_CONFIG)/$*.mk,$(PNR_DIR)/$*)
 
+# The exit codes are kept for the check, though make reaches them only as
+# steps of the chain to equiv.rc.
+.PRECIOUS: $(PNR_DIR)/%/run.rc $(PNR_DIR)/%/equiv.rc
+
 # Each routed netlist is proved equal to its RTL, guided by the stages of the
 # synthesis run behind it. A run without a routed netlist gets no verdict.
 $(PNR_DIR)/%/equiv.rc: $(PNR_DIR)/%/run.rc

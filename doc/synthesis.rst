@@ -643,16 +643,14 @@ both supply nets joined. The table gives the figures of each run.
      - 0.196
      - 95
 
-The worst setup path of the small build at the slow corner is the recovery
-check of the ``clk`` reset tree from its synchronizer. Setup slack is
-positive in every run, although synthesis in the same runs reports a worst
-ideal-clock ``clk`` slack of -0.410 ns for the small build and -0.151 ns for
-the sequencer alone. The two timers disagree on the same netlist. OpenSTA, reading the synthesized netlist
-of the small build with the same slow Liberty views and SDC, ideal clocks and
-no wires, times the arrival at the endpoint that synthesis reports worst
-(``u_shift_seq/u_unload_queue/fetch_pos[8]``) at 7.14 ns, where synthesis
-reports 12.68 ns. The routed figures above come from the layout's own timer
-with extracted wires.
+Setup slack after routing is larger than synthesis estimates, because
+synthesis estimates every wire from the area of the whole top (section 5).
+The layout's timer and synthesis were also seen to time one path of the
+same small-build netlist 5.5 ns apart, with ideal clocks and no wires
+(``u_shift_seq/u_unload_queue/fetch_pos[8]``, 7.14 ns against 12.68 ns), in
+a run before the timing changes of section 5. Hold slack after extraction
+of the routed wires falls below the 0.2 ns repair margin in several runs
+but stays positive at both corners.
 
 Every run keeps its synthesized netlist (``synth/<top>.v``), the synthesis
 stages for the equivalence check (``synth/stages/``) and the routed netlist
@@ -661,9 +659,10 @@ stages for the equivalence check (``synth/stages/``) and the routed netlist
 7 Not Run
 =========
 
-The equivalence check of the routed netlists against the RTL, gate-level
-simulation, antenna checks, and DRC and LVS of the GDS in KLayout were not
-run. The trees, reset synchronizers and top-level glue of the large build
-were not laid out, and the unit runs time their ports against the chip
-port budget of section 2, not against their neighbours. The figures of
-sections 4 and 5 are ideal-clock estimates before placement.
+Antenna checks, and DRC and LVS of the GDS in KLayout, were not run. The
+router's DRC report holds at most 20,000 violations, so the check counts no
+more than that. The trees, reset synchronizers and top-level glue of the
+large build were not laid out, and the unit runs time their ports against
+the chip port budget of section 2, not against their neighbours. The large
+build is proved equal to its RTL unit by unit only. Gate-level simulation
+runs on the small build's synthesized netlist, at zero delay.

@@ -110,7 +110,7 @@ behind each step, and their versions, are listed in `tools/README.rst`.
 | `make formal`     | Bounded proofs of framer relock and slot bit accounting    | yes   |
 | `make synth`      | Full-size synthesis of both builds at the slow corner      | no    |
 | `make synth-unit` | Synthesis of one unit alone (`UNIT`, `UNIT_LIST`) at the slow corner | no |
-| `make pnr`        | Synthesis and layout of the small build whole and of the large build unit by unit, at the slow and fast corners | no |
+| `make pnr`        | Synthesis, layout at the slow and fast corners and equivalence of each routed netlist, for the small build whole and the large build unit by unit, then `make gate` on the small build's netlist | no |
 | `make gate`       | Small-build netlist in the simulator from X: the test `basic` and the reset test from X | no |
 | `make equiv`      | Equivalence of one netlist (`UNIT`, `UNIT_LIST`, `NETLIST`, `STAGES`) with its RTL | no |
 | `make equiv-units` | Synthesis and equivalence of each large-build unit alone | no |

@@ -806,12 +806,10 @@ exclusion cannot drift onto other code. The table gives the exclusions.
 5.1 Figures
 -----------
 
-The figures below come from the runs of ``make coverage`` on both builds, in
-which every run passed, was a listed known failure or was listed in
-``dv/coverage/not_run``. The runs were made with the model and run rules of
-``make coverage`` in parts, two runs at a time, and merged and reported with
-its commands. The table gives the merged line and branch coverage per folder
-of ``rtl/`` after the exclusions.
+The figures below come from ``make coverage`` on both builds, in which every
+run passed, was a listed known failure or was listed in
+``dv/coverage/not_run``. The table gives the merged line and branch
+coverage per folder of ``rtl/`` after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -858,14 +856,14 @@ of ``rtl/`` after the exclusions.
      - 30 / 30
    * - ``sched``
      - 100.0%
-     - 104 / 104
+     - 106 / 106
      - 100.0%
-     - 254 / 254
+     - 264 / 264
    * - ``src``
      - 100.0%
-     - 82 / 82
+     - 83 / 83
      - 99.3%
-     - 147 / 148
+     - 149 / 150
    * - ``tap``
      - 100.0%
      - 53 / 53
@@ -878,9 +876,9 @@ of ``rtl/`` after the exclusions.
      - 4 / 4
    * - Overall
      - 98.9%
-     - 724 / 732
+     - 727 / 735
      - 99.0%
-     - 1,350 / 1,364
+     - 1,362 / 1,376
 
 Line and branch coverage each meet the 90% goal overall and in every unit.
 The table below gives the same points as reached by the top-level runs of
@@ -897,29 +895,28 @@ reaches.
      - Branch
      - Branch points
    * - Small build, top level
-     - 96.6%
-     - 707 / 732
-     - 96.0%
-     - 1,310 / 1,364
+     - 96.7%
+     - 711 / 735
+     - 96.8%
+     - 1,332 / 1,376
    * - Large build, top level
      - 96.3%
-     - 705 / 732
-     - 96.1%
-     - 1,311 / 1,364
+     - 708 / 735
+     - 96.4%
+     - 1,327 / 1,376
    * - Unit testbenches
      - 96.6%
-     - 707 / 732
+     - 710 / 735
      - 97.7%
-     - 1,332 / 1,364
+     - 1,344 / 1,376
 
 5.2 Cover Points
 ----------------
 
-Of the 49 cover points, 41 were hit in that run. Seven of the eight that
-it left unhit are now reached on the small build, as the table shows. The
-counts come from single Verilator runs of those tests, built as
-``make coverage`` builds the top-level testbench, and ``make coverage`` has not
-been run since.
+All 49 cover points were hit in that run, and ``dv/coverage/known_unhit``
+lists none. The table gives the tests that reach the seven points that no
+test reached before this release on the small build, with their hits in
+single small-build runs.
 
 .. list-table::
    :header-rows: 1
@@ -951,11 +948,10 @@ been run since.
      - 340 each
 
 ``c_record_queue_full`` is reached only by ``record_queue_overflow`` on the
-large build, which ``make coverage`` does not run, and stays listed in
-``dv/coverage/known_unhit``. In the small build an empty frame takes 12
-beats, so 16 final records wait only when the egress lags by about 200
-cycles, and the stimulus backlog that holds it back stays below the 128-beat
-FIFO.
+large build (15 hits in ``make coverage``). In the small build an empty
+frame takes 12 beats, so 16 final records wait only when the egress lags by
+about 200 cycles, and the stimulus backlog that holds it back stays below
+the 128-beat FIFO.
 
 5.3 Cost
 --------

@@ -137,7 +137,7 @@ requirements are shown beside the figure.
 | Small build synthesis at the slow corner | 261,327 cells, 50,671 flops, 14 SRAM macros, worst `clk` setup slack 1.257 ns (4.554 ns without wires), `tck` 9.754 ns | 0 ns or more | `make synth-small` |
 | Large build synthesis at the slow corner | 2,388,071 cells, 428,692 flops, 16 SRAM macros, worst `clk` setup slack 0.369 ns (4.693 ns without wires), `tck` 9.751 ns | 0 ns or more | `make synth-large` |
 | Scan node cells, large build (48 nodes) | 2,045,035, from 3,068,096 before the response path change | | `make synth-large` |
-| RTL line and branch coverage, small build | 98.9 % of lines, 98.8 % of branches after exclusions, 41 of 49 cover points hit | 90 % each, every cover point | `make coverage` |
+| RTL line and branch coverage, both builds merged | 98.9 % of lines, 99.0 % of branches after exclusions, 49 of 49 cover points hit | 90 % each, every cover point | `make coverage` |
 | Mutants (30 drawn) | 26 killed, 2 proved equivalent, 2 waived | every mutant killed or proved, at most 2 waived | `make mutants` |
 | Gate-level test `basic`, small-build netlist | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
 | Control outputs after reset from X, small-build netlist | none unknown, with either reset released first | every control output known | `make gate` |
@@ -221,8 +221,8 @@ check, or a weakness found by a probe or by reasoning.
     `dv/coverage/not_run`, and each passed there once and reached no point
     that other runs miss.
 11. The cover point `c_record_queue_full` is reached only on the large
-    build (`record_queue_overflow`), which `make coverage` does not run, so
-    it stays in `dv/coverage/known_unhit`.
+    build (`record_queue_overflow`), whose full record queue the small
+    build's stimulus cannot reach (item 5).
 12. The TAP's idle guard (a request after a TAP reset meeting the `clk` side
     still busy) is tested only in the TAP unit testbench at a bus latency of
     600 cycles. At the top level a new request needs about 360 `clk` cycles,

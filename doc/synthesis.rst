@@ -516,11 +516,16 @@ check prints one row per run and ends with the count of runs that pass.
 6.4 Results
 -----------
 
-The figures come from ``make pnr``. Slack is in ns after extraction of the
-routed wires, area counts cells and macros without fill, and time is the
-wall-clock time of synthesis and layout of the run on four cores of a
-shared machine. Every run has 0 unrouted nets, 0 router DRC violations and
-both supply nets joined. The table gives the figures of each run.
+The figures come from ``make pnr`` on the release. Slack is in ns after
+extraction of the routed wires, area counts cells and macros without fill,
+and time is the wall-clock time of synthesis and layout of the run on four
+cores of a shared machine. Every run has 0 unrouted nets, 0 router DRC
+violations, both supply nets joined and a routed netlist proved equal to its
+RTL, and the gate-level tests pass on the small build's synthesized netlist.
+The machine's disk filled during the first ``small`` run, so that run was
+repeated alone (``make pnr PNR_RUNS=small``) and the check was run over all
+twelve run folders, with 12 of 12 passing. The table gives the figures of
+each run.
 
 .. list-table::
    :header-rows: 1
@@ -535,14 +540,14 @@ both supply nets joined. The table gives the figures of each run.
      - Hold, fast
      - Time (s)
    * - ``small``
-     - 300,591
+     - 298,289
      - 14
-     - 5,726,867
-     - 4.397
-     - 0.202
-     - 7.111
-     - 0.135
-     - 1,020
+     - 5,735,175
+     - 3.493
+     - 0.214
+     - 7.020
+     - 0.133
+     - 761
    * - ``node``
      - 47,608
      - 0
@@ -551,7 +556,7 @@ both supply nets joined. The table gives the figures of each run.
      - 0.297
      - 7.034
      - 0.181
-     - 278
+     - 600
    * - ``bist_group``
      - 17,194
      - 0
@@ -560,7 +565,7 @@ both supply nets joined. The table gives the figures of each run.
      - 0.281
      - 7.690
      - 0.192
-     - 182
+     - 176
    * - ``repair_chain``
      - 7,434
      - 0
@@ -569,7 +574,7 @@ both supply nets joined. The table gives the figures of each run.
      - 0.242
      - 4.851
      - 0.193
-     - 127
+     - 70
    * - ``fuse_ctrl``
      - 23,699
      - 0
@@ -578,34 +583,34 @@ both supply nets joined. The table gives the figures of each run.
      - 0.298
      - 4.485
      - 0.195
-     - 183
+     - 128
    * - ``framer``
-     - 6,062
+     - 5,964
      - 0
-     - 93,955
-     - 2.693
-     - 0.285
-     - 4.034
-     - 0.191
-     - 81
+     - 93,418
+     - 2.757
+     - 0.272
+     - 4.069
+     - 0.184
+     - 60
    * - ``shift_seq``
-     - 56,880
+     - 56,234
      - 10
-     - 1,733,489
-     - 5.496
-     - 0.097
-     - 7.486
-     - 0.109
-     - 365
+     - 1,730,528
+     - 5.400
+     - 0.288
+     - 7.422
+     - 0.168
+     - 320
    * - ``slot_sched``
-     - 26,206
+     - 26,686
      - 0
-     - 382,755
-     - 4.546
-     - 0.310
-     - 7.059
-     - 0.200
-     - 187
+     - 387,276
+     - 4.293
+     - 0.285
+     - 6.978
+     - 0.199
+     - 158
    * - ``egress``
      - 43,641
      - 4
@@ -614,16 +619,16 @@ both supply nets joined. The table gives the figures of each run.
      - 0.245
      - 7.807
      - 0.148
-     - 206
+     - 161
    * - ``axi_src``
-     - 7,256
+     - 7,611
      - 2
-     - 389,491
-     - 4.909
-     - 0.268
-     - 7.399
-     - 0.186
-     - 118
+     - 394,606
+     - 4.882
+     - 0.261
+     - 7.436
+     - 0.171
+     - 177
    * - ``tap_cfg``
      - 29,754
      - 0
@@ -632,7 +637,7 @@ both supply nets joined. The table gives the figures of each run.
      - 0.463
      - 8.340
      - 0.198
-     - 137
+     - 97
    * - ``regs``
      - 3,552
      - 0
@@ -641,7 +646,12 @@ both supply nets joined. The table gives the figures of each run.
      - 0.312
      - 7.012
      - 0.196
-     - 95
+     - 55
+
+The worst setup path of the small build at the slow corner is the recovery
+check of the ``clk`` reset tree from its synchronizer. The small build's
+routed netlist was proved equal to the RTL in 185 s, with 2,293 outputs and
+2,548 macro pins compared.
 
 Setup slack after routing is larger than synthesis estimates, because
 synthesis estimates every wire from the area of the whole top (section 5).

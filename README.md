@@ -142,8 +142,29 @@ requirements are shown beside the figure.
 | Gate-level test `basic`, small-build netlist | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
 | Control outputs after reset from X, small-build netlist | none unknown, with either reset released first | every control output known | `make gate` |
 | Equivalence of the synthesized small build with its RTL | equivalent, 2,293 outputs and 2,548 macro pins, 279 s | equal | `make equiv` |
-| Equivalence of synthesized large-build units with their RTL | 10 of 10 equivalent | equal | `make equiv-units` |
+| Equivalence of synthesized large-build units with their RTL | 10 of 10 equivalent, measured before `sw_tap_cfg` joined the list (it was proved alone and in `make pnr`) | equal | `make equiv-units` |
 | Formal proofs | framer relock to depth 44 (frames of COUNT zero) and 58 (one 64-bit packet, false sync in payload), CRC lemma to depth 18 from any state, slot bit accounting to depth 15, all pass, 472 s in all | | `make formal` |
+
+`make pnr` lays out the small build whole and the large build unit by unit
+(its trees, reset synchronizers and top-level glue are not laid out). Every
+run below has all nets routed, no router DRC violation, positive setup and
+hold slack at the slow and fast corners after extraction, and a routed
+netlist proved equal to its RTL (`make pnr`, 12 of 12 runs pass).
+
+| Run | Part | Cells | Macros | Area (um2) | Setup slow / fast (ns) | Hold slow / fast (ns) | Time (s) |
+|-----|------|-------|--------|------------|------------------------|-----------------------|----------|
+| `small` | small build, whole | 298,289 | 14 | 5,735,175 | 3.493 / 7.020 | 0.214 / 0.133 | 761 |
+| `node` | large build, one scan node | 47,608 | 0 | 724,270 | 4.586 / 7.034 | 0.297 / 0.181 | 600 |
+| `bist_group` | large build, one BIST group with BIRA | 17,194 | 0 | 224,802 | 6.060 / 7.690 | 0.281 / 0.192 | 176 |
+| `repair_chain` | large build, one repair chain | 7,434 | 0 | 123,454 | 4.641 / 4.851 | 0.242 / 0.193 | 70 |
+| `fuse_ctrl` | large build, fuse controller | 23,699 | 0 | 369,004 | 3.798 / 4.485 | 0.298 / 0.195 | 128 |
+| `framer` | large build, framer | 5,964 | 0 | 93,418 | 2.757 / 4.069 | 0.272 / 0.184 | 60 |
+| `shift_seq` | large build, sequencer | 56,234 | 10 | 1,730,528 | 5.400 / 7.422 | 0.288 / 0.168 | 320 |
+| `slot_sched` | large build, slot scheduler | 26,686 | 0 | 387,276 | 4.293 / 6.978 | 0.285 / 0.199 | 158 |
+| `egress` | large build, egress | 43,641 | 4 | 999,550 | 6.466 / 7.807 | 0.245 / 0.148 | 161 |
+| `axi_src` | large build, in-system source | 7,611 | 2 | 394,606 | 4.882 / 7.436 | 0.261 / 0.171 | 177 |
+| `tap_cfg` | large build, TAP side | 29,754 | 0 | 487,286 | 7.610 / 8.340 | 0.463 / 0.198 | 97 |
+| `regs` | large build, register block | 3,552 | 0 | 55,533 | 4.588 / 7.012 | 0.312 / 0.196 | 55 |
 
 The campaign counts a frame as flagged when its record reports CRCE or ADOPT,
 or when it is counted in a later record's missing count. doc/synthesis.rst

@@ -236,7 +236,9 @@ check, or a weakness found by a probe or by reasoning.
     with loops kept as loops (`--unroll-count 1`) and C++ at -O1, because
     the default model compiled far too slowly. Its build (605 s on four
     jobs) and its 78 runs (2,144 s of CPU) make `make coverage` longer, and
-    CI stays above its half-hour aim. The large build's `tap_readback`,
+    CI stays above its half-hour aim: `.ci/run` took 2,968 s for `make lint
+    test elab coverage formal mutants` in a fresh clone on eight shared
+    cores. The large build's `tap_readback`,
     `tap_config_scan`, `tap_trst_guard` and `reset_trst_only` (1,010 s of
     CPU) are not run in Verilator. They are listed with their reason in
     `dv/coverage/not_run`, and each passed there once and reached no point

@@ -470,14 +470,25 @@ finds.
 * When it fails its CRC, it was a false sync. It gets no frame record and
   leaves the reference frame unchanged. If the second tracker is inside a
   frame at that moment, including a frame whose sync word or header lay
-  inside the failed frame, the framer adopts that frame. Otherwise the framer
-  hunts.
+  inside the failed frame, the framer adopts that frame. If the second
+  tracker is between frames, and the last frame it tracked passed its CRC
+  while the provisional frame ran (in that cycle or earlier), the framer
+  adopts that passed frame. Otherwise the framer hunts.
+
+A frame that the second tracker passes while the provisional frame runs is
+held until the provisional verdict. Without it, a false sync whose CRC ends
+just after a real frame would cost that frame and the lock. After a passed
+frame the second tracker expects the next sync word at the first beat after
+that frame's CRC, as in LOCKED. A candidate there that fails any check
+returns it to hunting with no frame held.
 
 An adopted frame regains lock only. None of its payload is delivered to the
 nodes and the egress sends nothing for it. When it passes its CRC it receives
 one frame record with ADOPT set, which reports it as a transport error, and
 the framer continues in LOCKED. When it fails its CRC, it gets no record and
-the framer hunts.
+the framer hunts. A held frame that is adopted has already passed, so it
+receives its ADOPT record at the provisional verdict, and the framer
+continues in LOCKED at the sync word the second tracker expects.
 
 6.5 Verdicts and missing frames
 -------------------------------

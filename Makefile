@@ -546,7 +546,7 @@ equiv-units: check-pdk FORCE
 # ============================================================================
 
 model:
-	$(MAKE) -C dv/murphi
+	$(MAKE) -C dv/murphi MURPHI_BUILD=$(abspath $(BUILD))/murphi
 
 # ============================================================================
 # Mutants

@@ -443,8 +443,10 @@ possible sync word start. A candidate is accepted when its header check
 passes and its SEQ lies in the window after the reference frame, that is
 ``(SEQ - REF_SEQ) mod 256`` is between 1 and SEQ_WINDOW. The reference frame
 is the last frame that received a frame record (section 6.5). The SEQ rule
-is waived after reset, while no reference frame exists, and after HUNT has
-lasted more than HUNT_LIMIT cycles without an accepted candidate.
+is waived after reset, while no reference frame exists, and once more than
+HUNT_LIMIT cycles have passed since reset or the loss of lock without the
+framer returning to LOCKED. A failed provisional frame does not restart that
+count.
 
 The first frame accepted from HUNT is provisional. The framer then tracks
 frames back to back (LOCKED) and its egress frame carries the PROV flag.
@@ -463,7 +465,10 @@ accepted again as a provisional frame under the HUNT rules.
 
 While a provisional frame runs, a second tracker hunts from the beat after
 the provisional sync word, using the HUNT rules, and tracks the frames it
-finds.
+finds. It hunts under the same SEQ rule as the framer, so the HUNT_LIMIT
+waiver holds for it while it holds for the framer. The second tracker is
+inside a frame from the cycle its header passes the check until that frame's
+CRC. When one of its frames fails its CRC, it hunts again from the next beat.
 
 * When the provisional frame passes its CRC, it is a normal frame and the
   second tracker is discarded.
@@ -480,7 +485,11 @@ held until the provisional verdict. Without it, a false sync whose CRC ends
 just after a real frame would cost that frame and the lock. After a passed
 frame the second tracker expects the next sync word at the first beat after
 that frame's CRC, as in LOCKED. A candidate there that fails any check
-returns it to hunting with no frame held.
+returns it to hunting with no frame held. A header that passes there starts
+the second tracker's next frame and drops the held frame. A sync word that
+has begun but whose header has not yet passed leaves the frame held.
+The verdict of a held frame, for sections 5.3, 7.1 and 10.3, is the
+provisional frame's verdict, so its bank stays in use until then.
 
 An adopted frame regains lock only. None of its payload is delivered to the
 nodes and the egress sends nothing for it. When it passes its CRC it receives
@@ -501,7 +510,8 @@ is unknown when no reference frame exists or when the SEQ rule was waived by
 HUNT_LIMIT. A frame accepted in LOCKED has a missing count of zero. An
 adopted frame's missing count is ``(SEQ - REF_SEQ - 1) mod 256`` however the
 second tracker found it, so frames that the second tracker passed over are
-counted as missing.
+counted as missing. It is unknown when no reference frame exists or while
+the HUNT_LIMIT waiver holds.
 
 6.6 Lock bound
 --------------
@@ -905,6 +915,10 @@ resource.
      - Outcome
    * - Bank write or commit while the bank is in use
      - Refused with PSLVERR, no effect
+   * - Bank write or commit while a frame that names the bank is held by the
+       second tracker (section 6.4)
+     - Refused with PSLVERR, no effect, because the bank is in use until the
+       provisional verdict
    * - Bank write in the cycle a header naming the bank is accepted
      - Refused with PSLVERR, the header is accepted
    * - CHAIN_LEN write while either bank is in use

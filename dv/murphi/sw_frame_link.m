@@ -78,6 +78,8 @@ var
   main       : tracker_t;
   role       : role_t;
   second     : tracker_t;
+  held_valid : boolean;
+  held       : header_t;
   ref_valid  : boolean;
   ref_seq    : seq_t;
 
@@ -388,6 +390,14 @@ begin
   return false;
 end;
 
+procedure drop_held();
+begin
+  held_valid := false;
+  undefine held;
+end;
+
+-- A frame that the second tracker passes is held until the provisional
+-- verdict. It stays held while the tracker waits at the next boundary.
 procedure second_beat(b : beat_t; h : header_t);
 var ok : boolean;
     accepted : boolean;
@@ -397,30 +407,44 @@ begin
     if second.rem = 0 then
       ok := crc_of(second, b);
       second.prev := second.hdr.seq;
+      if ok then
+        held_valid := true;
+        held := second.hdr;
+      else
+        drop_held();
+      endif;
       clear_tracker(second);
       second.mode := ok ? T_BOUND : T_HUNT;
     endif;
   else
     accepted := search(second, b, h);
+    if second.mode != T_BOUND & second.mode != T_BCAND then
+      drop_held();
+    endif;
   endif;
 end;
 
 procedure adopt_or_hunt();
+var miss : miss_t;
 begin
   if second.mode = T_FRAME then
     main := second;
     role := R_ADOPT;
     main.miss := hunt_miss(main.hdr);
+  elsif held_valid then
+    assert second.mode = T_BOUND | second.mode = T_BCAND "frame held off a boundary";
+    main := second;
+    miss := hunt_miss(held);
+    take_frame(held, miss, true);
+    verdict(held, true, false, true);
+    record_frame(held, miss);
+    role := R_LOCKED;
   else
     main := second;
-    if second.mode = T_BOUND then
-      main.mode := T_HUNT;
-    elsif second.mode = T_BCAND then
-      main.mode := T_CAND;
-    endif;
     role := R_LOCKED;
   endif;
   undefine second;
+  drop_held();
 end;
 
 procedure end_main_frame(b : beat_t);
@@ -446,6 +470,7 @@ begin
       main.mode := T_BOUND;
       role := R_LOCKED;
       undefine second;
+      drop_held();
     else
       adopt_or_hunt();
     endif;
@@ -658,6 +683,8 @@ begin
   undefine main.prev;
   role := R_LOCKED;
   undefine second;
+  held_valid := false;
+  undefine held;
   ref_valid := false;
   undefine ref_seq;
 

@@ -466,7 +466,9 @@ accepted again as a provisional frame under the HUNT rules.
 While a provisional frame runs, a second tracker hunts from the beat after
 the provisional sync word, using the HUNT rules, and tracks the frames it
 finds. It hunts under the same SEQ rule as the framer, so the HUNT_LIMIT
-waiver holds for it while it holds for the framer. The second tracker is
+waiver holds for it while it holds for the framer, and it applies the bank
+rule of section 7.1 against the pattern open at the time (a provisional
+FIRST frame's pattern included). The second tracker is
 inside a frame from the cycle its header passes the check until that frame's
 CRC. When one of its frames fails its CRC, it hunts again from the next beat.
 
@@ -484,8 +486,10 @@ A frame that the second tracker passes while the provisional frame runs is
 held until the provisional verdict. Without it, a false sync whose CRC ends
 just after a real frame would cost that frame and the lock. After a passed
 frame the second tracker expects the next sync word at the first beat after
-that frame's CRC, as in LOCKED. A candidate there that fails any check
-returns it to hunting with no frame held. A header that passes there starts
+that frame's CRC, as in LOCKED, and its SEQ must also lie in the HUNT window
+after the reference frame unless the waiver holds, so that a missing count
+cannot wrap. A candidate there that fails any check returns it to hunting
+from that beat with no frame held. A header that passes there starts
 the second tracker's next frame and drops the held frame. A sync word that
 has begun but whose header has not yet passed leaves the frame held.
 The verdict of a held frame, for sections 5.3, 7.1 and 10.3, is the
@@ -516,9 +520,11 @@ the HUNT_LIMIT waiver holds.
 6.6 Lock bound
 --------------
 
-After the last error, lock returns within two frames of the bank's frame
-packet limit, provided that fewer than SEQ_WINDOW frames were lost since the
-reference frame. Otherwise it returns once HUNT_LIMIT has expired.
+After the last error, lock returns within two lengths of the longest frame
+that a valid bank admits (its frame packet limit), provided that fewer than
+SEQ_WINDOW frames were lost since the reference frame. A false sync can name
+either bank, so the bank with the longer frames sets the bound. Otherwise
+lock returns once HUNT_LIMIT has expired.
 
 7 Patterns
 ==========

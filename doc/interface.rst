@@ -503,6 +503,11 @@ the framer hunts. A held frame that is adopted has already passed, so it
 receives its ADOPT record at the provisional verdict, and the framer
 continues in LOCKED at the sync word the second tracker expects.
 
+The beats of a failed provisional frame have already left the framer as that
+frame's payload and CRC. A frame whose sync word begins inside the failed
+frame therefore cannot be delivered. When the framer accepts such a frame,
+from HUNT or in LOCKED after a held frame, it adopts it instead.
+
 6.5 Verdicts and missing frames
 -------------------------------
 

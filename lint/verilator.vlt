@@ -22,10 +22,12 @@ lint_off -rule UNUSEDPARAM -file "*/sw_types.svh"
 
 // The concurrent assertions sample the resets on the clock, which Verilator
 // counts as a synchronous use. The logic itself uses them only as
-// asynchronous resets.
+// asynchronous resets. Outside synthesis the synchronized resets leave their
+// synchronizers through an OR, so the warning names them and not the flops.
 lint_off -rule SYNCASYNCNET -file "*/sw_psn.sv" -match "*'rst_n'"
 lint_off -rule SYNCASYNCNET -file "*/sw_psn.sv" -match "*'trst_n'"
-lint_off -rule SYNCASYNCNET -file "*/sw_psn.sv" -match "*'clk_rst_n'"
+lint_off -rule SYNCASYNCNET -file "*/sw_psn.sv" -match "*'sw_psn.clk_rst_n'"
+lint_off -rule SYNCASYNCNET -file "*/sw_psn.sv" -match "*'sw_psn.tck_rst_n'"
 
 // The last flop of a release synchronizer is the asynchronous reset of its
 // domain and is loaded from the flop before it, which is the intended use.
@@ -88,12 +90,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/sw_axi_src.sv" -match "*'stage_full'"
 
 // Every read uses ID 0, so RID is only compared by an assertion.
 lint_off -rule UNUSEDSIGNAL -file "*/sw_axi_rd.sv" -match "*'axi_rsp'[38:35]"
-
-// ----------------------------------------------------------------------------
-// Simulation-only flags
-// ----------------------------------------------------------------------------
-
-// The assertions of outputs in reset start after the first clock edge, which
-// a flag with an initial value marks. It exists only outside synthesis.
-lint_off -rule PROCASSINIT -file "*/sw_psn.sv" -match "*'clk_edge_seen'"
-lint_off -rule PROCASSINIT -file "*/sw_axi_rd.sv" -match "*'edge_seen'"

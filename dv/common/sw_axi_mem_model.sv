@@ -240,17 +240,10 @@ module sw_axi_mem_model #(
   // Assertions
   // --------------------------------------------------------------------------
 
-  // A synchronized reset that powers up low gives the manager's flops no
-  // falling edge, so they take their reset at the first clock edge, which is
-  // therefore not checked
-  logic after_first_edge = 1'b0;
-
-  always @(posedge clk) after_first_edge <= 1'b1;
-
   a_arvalid_low_in_reset :
-  assert property (@(posedge clk) !rst_n && after_first_edge |-> !axi_req.arvalid);
+  assert property (@(posedge clk) !rst_n |-> !axi_req.arvalid);
   a_no_transfer_in_reset :
-  assert property (@(posedge clk) !rst_n && after_first_edge |->
+  assert property (@(posedge clk) !rst_n |->
       !(axi_req.arvalid && axi_rsp.arready) && !(axi_rsp.rvalid && axi_req.rready));
   a_ar_held :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -229,15 +229,8 @@ module sw_mem_model #(
     rsp   = '0;
   end
 
-  // A synchronized reset that powers up low gives the BIST groups no falling
-  // edge, so their requests take the reset only at the first clock edge, and
-  // the model ignores that edge
-  logic after_first_edge = 1'b0;
-
-  always @(posedge clk) after_first_edge <= 1'b1;
-
   always @(posedge clk) begin
-    if (req.en === 1'b1 && after_first_edge) begin
+    if (req.en === 1'b1) begin
       int key;
       int row_addr[2];
       int col_addr[2];
@@ -274,7 +267,7 @@ module sw_mem_model #(
       state.accesses++;
       if (req.we) state.write(key, req.wdata);
       else rsp.rdata <= state.read(key);
-    end else if (req !== '0 && after_first_edge) begin
+    end else if (req !== '0) begin
       // Counted, not flagged, so that only the memory tests judge it
       state.idle_requests++;
     end

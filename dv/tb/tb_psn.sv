@@ -176,29 +176,22 @@ module tb_psn;
   // --------------------------------------------------------------------------
 
   // An enabled spare holds an address inside its memory, a disabled one reads
-  // zero, and reset disables every spare. A synchronized reset that powers up
-  // low acts on the repair registers only at the first clock edge, so the
-  // checks start after it. The flag is an antecedent, not a disable
-  // condition, because a disable condition is read after the edge's updates.
-  logic after_first_edge = 1'b0;
-
-  always @(posedge clk) after_first_edge <= 1'b1;
-
+  // zero, and reset disables every spare.
   for (genvar m = 0; m < MEMS; m++) begin : g_repair_check
     localparam int unsigned ROWS = int'(SW_CFG.geom_rows[m%4]);
     localparam int unsigned COLS = int'(SW_CFG.geom_cols[m%4]);
     for (genvar s = 0; s < 2; s++) begin : g_spare
       a_row_addr :
-      assert property (@(posedge clk) after_first_edge |->
+      assert property (@(posedge clk)
           (bus.repair[m].row_en[s] ? int'(bus.repair[m].row_addr[s]) < ROWS
                                    : bus.repair[m].row_addr[s] == '0));
       a_col_addr :
-      assert property (@(posedge clk) after_first_edge |->
+      assert property (@(posedge clk)
           (bus.repair[m].col_en[s] ? int'(bus.repair[m].col_addr[s]) < COLS
                                    : bus.repair[m].col_addr[s] == '0));
     end
     a_reset :
-    assert property (@(posedge clk) after_first_edge && !bus.rst_n |-> bus.repair[m] == '0);
+    assert property (@(posedge clk) !bus.rst_n |-> bus.repair[m] == '0);
   end
 
   // --------------------------------------------------------------------------

@@ -20,9 +20,22 @@ module sw_rst_sync #(
     end
   end
 
+`ifdef SYNTHESIS
   assign rst_n_out = stage[STAGES-1];
+`else
+  // A simulation that starts with the output low gives the flops behind it
+  // no falling edge, so they would keep their start values until the first
+  // clock edge. The output is held high through the active region of time 0
+  // and drops with the nonblocking update, when every process is waiting.
+  logic power_up;
 
-`ifndef SYNTHESIS
+  initial begin
+    power_up = 1'b1;
+    power_up <= 1'b0;
+  end
+
+  assign rst_n_out = stage[STAGES-1] | power_up;
+
   a_release_sync :
   assert property (@(posedge clk) $rose(rst_n_out) |-> $past(rst_n_in));
 `endif

@@ -202,14 +202,8 @@ module sw_axi_rd #(
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // A synchronized reset that powers up low has no falling edge in
-  // simulation, so the check starts after the first clock edge
-  logic edge_seen = 1'b0;
-
-  always @(posedge clk) edge_seen <= 1'b1;
-
   a_quiet_in_reset :
-  assert property (@(posedge clk) edge_seen && !rst_n |-> !axi_req.arvalid && !axi_req.rready);
+  assert property (@(posedge clk) !rst_n |-> !axi_req.arvalid && !axi_req.rready);
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       axi_req.arvalid && !axi_rsp.arready |=> axi_req.arvalid &&

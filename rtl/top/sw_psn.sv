@@ -587,17 +587,10 @@ module sw_psn #(
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // In simulation a synchronized reset that powers up low has no falling
-  // edge, so its flops take the reset only at the first clock edge. The
-  // checks of outputs in reset start after that edge.
-  logic clk_edge_seen = 1'b0;
-
-  always @(posedge clk) clk_edge_seen <= 1'b1;
-
   a_out_known :
   assert property (@(posedge clk) disable iff (!clk_rst_n) !$isunknown(pkt_out_valid));
   a_core_quiet_in_reset :
-  assert property (@(posedge clk) clk_edge_seen && !clk_rst_n |-> core_req == '0);
+  assert property (@(posedge clk) !clk_rst_n |-> core_req == '0);
   logic [GROUPS-1:0] bist_ready;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_bist_ready
@@ -609,9 +602,9 @@ module sw_psn #(
       {sched_cfg_rsp.ready, node_cfg_rsp.ready, src_cfg_rsp.ready, fuse_cfg_rsp.ready, bist_ready}
   ));
   a_mem_quiet_in_reset :
-  assert property (@(posedge clk) clk_edge_seen && !clk_rst_n |-> mem_req == '0);
+  assert property (@(posedge clk) !clk_rst_n |-> mem_req == '0);
   a_repair_done_not_in_reset :
-  assert property (@(posedge clk) clk_edge_seen && !clk_rst_n |-> !repair_done);
+  assert property (@(posedge clk) !clk_rst_n |-> !repair_done);
 `endif
 
 endmodule

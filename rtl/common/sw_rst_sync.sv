@@ -20,9 +20,7 @@ module sw_rst_sync #(
     end
   end
 
-`ifdef SYNTHESIS
-  assign rst_n_out = stage[STAGES-1];
-`else
+`ifndef SYNTHESIS
   // A simulation that starts with the output low gives the flops behind it
   // no falling edge, so they would keep their start values until the first
   // clock edge. The output is held high through the active region of time 0
@@ -38,6 +36,8 @@ module sw_rst_sync #(
 
   a_release_sync :
   assert property (@(posedge clk) $rose(rst_n_out) |-> $past(rst_n_in));
+`else
+  assign rst_n_out = stage[STAGES-1];
 `endif
 
 endmodule

@@ -625,6 +625,12 @@ domain, the crossing wrappers ``sw_sync`` included, is reset by the
 synchronizer output, and the ports reach nothing else. Section 11 of the
 interface specification gives the release latency seen at the ports.
 
+Outside synthesis the synchronizer output is also held high until the
+nonblocking updates of time 0. A simulation that starts the last flop low
+would otherwise give the flops behind it no falling edge, and they would keep
+their start values until the first clock edge. The checks of outputs in
+reset therefore need no exception for the first clock edge.
+
 The constraints never time a path from the reset ports. The synchronizer
 outputs are timed as recovery and removal paths from placement on, once the
 reset nets have buffer trees.

@@ -36,7 +36,8 @@ module sw_framer #(
   localparam int unsigned BODY_W = SW_COUNT_W + PLEN_W;
   localparam int unsigned MUL_SPLIT = 7;
   localparam int unsigned FRESH_W = $clog2(WINDOW_BEATS);
-  localparam int unsigned DEPTH = 2 * WINDOW_BEATS;
+  // Room for the stalls of two adopted records on the 32-bit bus
+  localparam int unsigned DEPTH = (WINDOW_BEATS < 4) ? 8 : 2 * WINDOW_BEATS;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam logic [FRESH_W-1:0] PENDING_FULL = FRESH_W'(WINDOW_BEATS - 1);
 
@@ -282,9 +283,12 @@ module sw_framer #(
   logic     p_crc_ok;
   logic     s_accept;
   logic     s_accept_bank;
+  logic     s_boundary_fail;
   logic     s_in_frame;
-  logic     s_frame_bank;
+  fdesc_t   s_frame_desc;
   logic     s_frame_end;
+  logic     s_crc_ok;
+  logic     s_passed;
 
   assign shadow          = !prim_q;
   assign p_accept        = trk_accept[prim_q];
@@ -299,9 +303,12 @@ module sw_framer #(
   assign p_crc_ok        = trk_crc_ok[prim_q];
   assign s_accept        = trk_accept[shadow];
   assign s_accept_bank   = trk_accept_desc[shadow].bank;
+  assign s_boundary_fail = trk_boundary_fail[shadow];
   assign s_in_frame      = trk_in_frame[shadow];
-  assign s_frame_bank    = trk_frame_desc[shadow].bank;
+  assign s_frame_desc    = trk_frame_desc[shadow];
   assign s_frame_end     = trk_frame_end[shadow];
+  assign s_crc_ok        = trk_crc_ok[shadow];
+  assign s_passed        = s_frame_end && s_crc_ok;
 
   // --------------------------------------------------------------------------
   // Lock control
@@ -312,12 +319,15 @@ module sw_framer #(
   logic               adopt_accept;
   logic               adopt_accept_bank;
   logic               adopt_done;
+  logic               held_adopt;
+  logic               held_q;
   logic               ref_load;
   logic               swap;
   logic               p_cmd_idle;
   logic               p_cmd_boundary;
   logic               s_cmd_idle;
   logic               s_cmd_shadow;
+  logic               s_cmd_boundary;
   logic               lock_loss;
   logic               header_reject;
 
@@ -327,12 +337,14 @@ module sw_framer #(
     adopt_accept      = 1'b0;
     adopt_accept_bank = 1'b0;
     adopt_done        = 1'b0;
+    held_adopt        = 1'b0;
     ref_load          = 1'b0;
     swap              = 1'b0;
     p_cmd_idle        = 1'b0;
     p_cmd_boundary    = 1'b0;
     s_cmd_idle        = 1'b0;
     s_cmd_shadow      = 1'b0;
+    s_cmd_boundary    = 1'b0;
     lock_loss         = 1'b0;
     header_reject     = 1'b0;
 
@@ -366,12 +378,19 @@ module sw_framer #(
               p_cmd_idle = 1'b1;
               if (s_accept || (s_in_frame && !s_frame_end)) begin
                 adopt_accept      = 1'b1;
-                adopt_accept_bank = s_accept ? s_accept_bank : s_frame_bank;
+                adopt_accept_bank = s_accept ? s_accept_bank : s_frame_desc.bank;
                 fstate_d          = F_ADOPT;
+              end else if (s_passed || (held_q && !s_boundary_fail)) begin
+                held_adopt     = 1'b1;
+                ref_load       = 1'b1;
+                s_cmd_boundary = s_passed;
+                fstate_d       = F_LOCKED;
               end else begin
                 fstate_d = F_HUNT;
               end
             end
+          end else if (s_passed) begin
+            s_cmd_boundary = 1'b1;
           end
         end
 
@@ -385,11 +404,19 @@ module sw_framer #(
             header_reject = p_header_reject;
             fstate_d      = F_HUNT;
           end
+          // After a held frame is adopted, the next sync word can start
+          // inside the failed provisional frame, whose beats have been sent
           if (p_accept) begin
-            deliver_accept = 1'b1;
-            if (p_accept_hunt) begin
-              s_cmd_shadow = 1'b1;
-              fstate_d     = F_PROV;
+            if (pending_q == PENDING_FULL) begin
+              deliver_accept = 1'b1;
+              if (p_accept_hunt) begin
+                s_cmd_shadow = 1'b1;
+                fstate_d     = F_PROV;
+              end
+            end else begin
+              adopt_accept      = 1'b1;
+              adopt_accept_bank = p_accept_desc.bank;
+              fstate_d          = F_ADOPT;
             end
           end
         end
@@ -418,6 +445,32 @@ module sw_framer #(
     cmd_boundary[prim_q] = p_cmd_boundary;
     cmd_idle[shadow]     = s_cmd_idle;
     cmd_shadow[shadow]   = s_cmd_shadow;
+    cmd_boundary[shadow] = s_cmd_boundary;
+  end
+
+  // Frame passed by the second tracker, waiting for the provisional verdict.
+  // The tracker keeps its descriptor until it accepts again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else if (s3_valid_q) begin
+      if ((fstate_q == F_PROV) && !p_frame_end && s_frame_end) held_q <= s_crc_ok;
+      else if (p_frame_end || s_accept || s_boundary_fail) held_q <= 1'b0;
+    end
+  end
+
+  // Adopted record. Its missing count runs from the reference frame, however
+  // the frame was found.
+  logic   adopt_record;
+  fdesc_t record_desc;
+
+  assign adopt_record = adopt_done || held_adopt;
+
+  always_comb begin
+    record_desc              = held_adopt ? s_frame_desc : p_frame_desc;
+    record_desc.adopt        = 1'b1;
+    record_desc.miss         = ref_valid_q ? (record_desc.seq - ref_seq_q - SW_SEQ_W'(1'b1)) : '0;
+    record_desc.miss_unknown = !ref_valid_q;
   end
 
   // Open pattern as the sequencer will see it
@@ -426,11 +479,11 @@ module sw_framer #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic   [1:0] pattern_d;
 
-  assign pattern_desc = deliver_accept ? p_accept_desc : p_frame_desc;
+  assign pattern_desc = deliver_accept ? p_accept_desc : record_desc;
 
   always_comb begin
     pattern_d = {pattern_open_q, pattern_bank_q};
-    if (deliver_accept || adopt_done) begin
+    if (deliver_accept || adopt_record) begin
       if (pattern_desc.miss_unknown || (pattern_desc.miss != '0)) pattern_d[1] = 1'b0;
       if (pattern_desc.first) pattern_d = {1'b1, pattern_desc.bank};
       if (pattern_desc.last) pattern_d[1] = 1'b0;
@@ -451,7 +504,7 @@ module sw_framer #(
       {pattern_open_q, pattern_bank_q} <= pattern_d;
       if (ref_load) begin
         ref_valid_q <= 1'b1;
-        ref_seq_q   <= p_frame_desc.seq;
+        ref_seq_q   <= held_adopt ? s_frame_desc.seq : p_frame_desc.seq;
       end
     end
   end
@@ -485,6 +538,9 @@ module sw_framer #(
   logic   [    PTR_W:0] occupancy;
   entry_t               push_entry;
   entry_t               head;
+  entry_t               behind;
+  entry_t               sel;
+  logic                 skip;
   logic                 pop;
   logic   [FRESH_W-1:0] pending_d;
   fdesc_t               desc_q;
@@ -499,10 +555,11 @@ module sw_framer #(
       push_entry.keep = 1'b1;
       push_entry.kind = SW_KIND_HEADER;
     end else if (p_body_beat && (fstate_q inside {F_PROV, F_LOCKED})) begin
-      push_entry.keep   = 1'b1;
-      push_entry.kind   = p_body_kind;
-      push_entry.eof    = p_frame_end;
-      push_entry.crc_ok = p_crc_ok;
+      push_entry.keep      = 1'b1;
+      push_entry.kind      = p_body_kind;
+      push_entry.eof       = p_frame_end;
+      push_entry.crc_ok    = p_crc_ok;
+      push_entry.adopt_rec = held_adopt;
     end else if (adopt_done) begin
       push_entry.adopt_rec = 1'b1;
     end
@@ -553,38 +610,58 @@ module sw_framer #(
   logic     vrd_hold_d;
   logic     vrd_ok_q;
   logic     vrd_ok_d;
+  logic     record_after_q;
+  logic     record_after_d;
 
   assign occupancy = wr_q - rd_q;
   assign head      = line_q[rd_q[PTR_W-1:0]];
+  assign behind    = line_q[rd_q[PTR_W-1:0]+PTR_W'(1'b1)];
 
-  // An adopted record waits one cycle when a verdict is already due
-  assign pop       = (occupancy > (PTR_W + 1)'(pending_q)) && !(head.adopt_rec && vrd_hold_q);
+  // A gap at the head leaves together with the entry behind it, so that the
+  // stalls below drain while the framer hunts or adopts
+  assign skip      = !head.keep && !head.adopt_rec &&
+                     (occupancy > (PTR_W + 1)'(pending_q) + (PTR_W + 1)'(1'b1));
+  assign sel       = skip ? behind : head;
+
+  // An adopted record waits one cycle when a verdict is already due. The
+  // record of a held frame rides on the failed provisional frame's last beat
+  // and leaves two cycles after it, after that frame's verdict, so no beat or
+  // record may leave in between.
+  assign pop       = (occupancy > (PTR_W + 1)'(pending_q)) &&
+                     !(sel.adopt_rec && !sel.eof && vrd_hold_q) &&
+                     !(record_after_q && (sel.keep || sel.adopt_rec));
 
   always_comb begin
-    out_d      = '0;
-    vrd_hold_d = 1'b0;
-    vrd_ok_d   = vrd_ok_q;
+    out_d          = '0;
+    vrd_hold_d     = 1'b0;
+    vrd_ok_d       = vrd_ok_q;
+    record_after_d = record_after_q && vrd_hold_q;
     if (vrd_hold_q) begin
       out_d.vrd_valid  = 1'b1;
       out_d.vrd_crc_ok = vrd_ok_q;
+    end else if (record_after_q) begin
+      out_d.desc_valid = 1'b1;
+      out_d.desc       = adopt_desc_q;
+      out_d.vrd_valid  = 1'b1;
+      out_d.vrd_crc_ok = 1'b1;
     end
     if (pop) begin
-      if (head.keep) begin
+      if (sel.keep) begin
         out_d.beat = 1'b1;
-        out_d.kind = head.kind;
-        out_d.sof  = head.sof;
-        out_d.eof  = head.eof;
-        out_d.data = head.data;
-        if (head.sof) begin
+        out_d.kind = sel.kind;
+        out_d.sof  = sel.sof;
+        out_d.eof  = sel.eof;
+        out_d.data = sel.data;
+        if (sel.sof) begin
           out_d.desc_valid = 1'b1;
           out_d.desc       = desc_q;
         end
       end
-      if (head.eof) begin
-        vrd_hold_d = 1'b1;
-        vrd_ok_d   = head.crc_ok;
-      end
-      if (head.adopt_rec) begin
+      if (sel.eof) begin
+        vrd_hold_d     = 1'b1;
+        vrd_ok_d       = sel.crc_ok;
+        record_after_d = sel.adopt_rec;
+      end else if (sel.adopt_rec) begin
         out_d.desc_valid = 1'b1;
         out_d.desc       = adopt_desc_q;
         out_d.vrd_valid  = 1'b1;
@@ -595,17 +672,19 @@ module sw_framer #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_q       <= '0;
-      out_q      <= '0;
-      out_bank_q <= 1'b0;
-      vrd_hold_q <= 1'b0;
-      vrd_ok_q   <= 1'b0;
+      rd_q           <= '0;
+      out_q          <= '0;
+      out_bank_q     <= 1'b0;
+      vrd_hold_q     <= 1'b0;
+      vrd_ok_q       <= 1'b0;
+      record_after_q <= 1'b0;
     end else begin
-      if (pop) rd_q <= rd_q + 1'b1;
-      out_q      <= out_d;
-      out_bank_q <= head.bank;
-      vrd_hold_q <= vrd_hold_d;
-      vrd_ok_q   <= vrd_ok_d;
+      rd_q           <= rd_q + (PTR_W + 1)'(skip) + (PTR_W + 1)'(pop);
+      out_q          <= out_d;
+      out_bank_q     <= sel.bank;
+      vrd_hold_q     <= vrd_hold_d;
+      vrd_ok_q       <= vrd_ok_d;
+      record_after_q <= record_after_d;
     end
   end
 
@@ -620,10 +699,9 @@ module sw_framer #(
         desc_q      <= p_accept_desc;
         desc_q.prov <= p_accept_hunt;
       end
-      if (adopt_done) begin
-        adopt_desc_q       <= p_frame_desc;
-        adopt_desc_q.adopt <= 1'b1;
-        adopt_pending_q    <= 1'b1;
+      if (adopt_record) begin
+        adopt_desc_q    <= record_desc;
+        adopt_pending_q <= 1'b1;
       end else if (out_q.desc_valid && out_q.desc.adopt) begin
         adopt_pending_q <= 1'b0;
       end
@@ -653,6 +731,7 @@ module sw_framer #(
       in_use[b] = (delivered_q[b] != '0) ||
                   (trk_in_frame[0] && (trk_frame_desc[0].bank == 1'(b))) ||
                   (trk_in_frame[1] && (trk_frame_desc[1].bank == 1'(b))) ||
+                  (held_q && (s_frame_desc.bank == 1'(b))) ||
                   (adopt_pending_q && (adopt_desc_q.bank == 1'(b)));
     end
   end
@@ -760,7 +839,7 @@ module sw_framer #(
   a_desc_free :
   assert property (@(posedge clk) disable iff (!rst_n) deliver_accept |-> !chk_desc_busy_q);
   a_adopt_desc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) adopt_done |-> !adopt_pending_q);
+  assert property (@(posedge clk) disable iff (!rst_n) adopt_record |-> !adopt_pending_q);
   a_beats_only_delivered :
   assert property (@(posedge clk) disable iff (!rst_n)
     s3_valid_q && push_entry.keep |-> (fstate_q inside {F_PROV, F_LOCKED}) || deliver_accept);
@@ -823,6 +902,21 @@ module sw_framer #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {out_q.beat, out_q.desc_valid, out_q.vrd_valid, accept_valid, in_use}
   ));
+
+  // Held frame
+  a_held_only_provisional :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q |-> fstate_q == F_PROV && !s_in_frame);
+  a_held_cleared_at_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_valid_q && (fstate_q == F_PROV) && p_frame_end |=> !held_q);
+  a_held_adopt_at_failure :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_adopt |-> (fstate_q == F_PROV) && p_frame_end && !p_crc_ok && (held_q || s_passed));
+  a_one_adoption :
+  assert property (@(posedge clk) disable iff (!rst_n) !(held_adopt && adopt_accept));
+  a_record_after_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_after_q && !vrd_hold_q |-> out_d.desc_valid && out_d.desc.adopt && !out_d.beat);
 `endif
 
 endmodule

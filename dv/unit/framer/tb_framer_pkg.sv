@@ -356,6 +356,7 @@ package tb_framer_pkg;
 
     bit             ref_valid;
     bit       [7:0] ref_seq;
+    bit       [7:0] next_seq;
     bit             pattern_open;
     bit             pattern_bank;
     bit             hunting;
@@ -458,6 +459,30 @@ package tb_framer_pkg;
       if (d.last) pattern_open = 0;
     endfunction
 
+    // Record of an adopted frame that passed. Its missing count runs from the
+    // reference frame, whatever rule found it.
+    function void adopt_record(fdesc_t d);
+      fevent_t ev;
+      d.prov         = 0;
+      d.adopt        = 1;
+      d.miss         = ref_valid ? d.seq - ref_seq - 8'd1 : 8'd0;
+      d.miss_unknown = !ref_valid;
+      ev = '{
+          kind: EV_ADOPT,
+          data: '0,
+          beat_kind: SW_KIND_SYNC,
+          sof: 0,
+          eof: 0,
+          desc: d,
+          crc_ok: 1
+      };
+      events.push_back(ev);
+      pattern_take(d);
+      ref_valid = 1;
+      ref_seq   = d.seq;
+      next_seq  = d.seq + 1;
+    endfunction
+
     function void emit_beat(int i, int pos, int len, fdesc_t d);
       fevent_t e;
       e = '{
@@ -506,7 +531,6 @@ package tb_framer_pkg;
       int           hunt_from;
       int           fence;
       int           boundary;
-      bit     [7:0] next_seq;
       int           adopt_at;
       fdesc_t       adopt_desc;
 
@@ -537,6 +561,8 @@ package tb_framer_pkg;
             int     shadow_from;
             int     shadow_hit;
             fdesc_t shadow_desc;
+            int     held;
+            fdesc_t held_desc;
 
             found = -1;
             for (int c = hunt_from; c + WINDOW_BEATS <= n; c++) begin
@@ -560,24 +586,47 @@ package tb_framer_pkg;
             len = frame_length(found);
             e = found + len - 1;
 
-            // Second tracker while the provisional frame runs
+            // Second tracker while the provisional frame runs. A frame that
+            // it passes is held, and it then expects the next sync word right
+            // after that frame. Its events at the verdict beat come first.
             shadow_from = found + 1;
-            shadow_hit = -1;
+            shadow_hit  = -1;
+            held        = -1;
             forever begin
               int k;
+              int bound;
               k = -1;
-              for (
-                  int c = shadow_from; c + WINDOW_BEATS - 1 <= e && c + WINDOW_BEATS <= n; c++
-              ) begin
-                if (hunt_ok(c, shadow_desc)) begin
-                  k = c;
-                  break;
+              if (held >= 0) begin
+                bound = held + frame_length(held);
+                if (bound + WINDOW_BEATS - 1 > e) break;
+                if (lock_ok(bound, held_desc.seq + 8'd1, shadow_desc)) begin
+                  k = bound;
+                end else begin
+                  held        = -1;
+                  shadow_from = bound;
+                end
+              end
+              if (k < 0) begin
+                for (
+                    int c = shadow_from; c + WINDOW_BEATS - 1 <= e && c + WINDOW_BEATS <= n; c++
+                ) begin
+                  if (hunt_ok(c, shadow_desc)) begin
+                    k = c;
+                    break;
+                  end
                 end
               end
               if (k < 0) break;
               if (k + frame_length(k) - 1 > e) begin
                 shadow_hit = k;
+                held       = -1;
                 break;
+              end
+              if (frame_crc_ok(k, frame_length(k))) begin
+                held      = k;
+                held_desc = shadow_desc;
+              end else begin
+                held = -1;
               end
               shadow_from = k + frame_length(k);
             end
@@ -596,6 +645,14 @@ package tb_framer_pkg;
               adopt_at   = shadow_hit;
               adopt_desc = shadow_desc;
               mode       = M_ADOPT;
+            end else if (held >= 0) begin
+              // Adopted at the verdict, locked at the boundary after it
+              adopt_record(held_desc);
+              boundary = held + frame_length(held);
+              fence    = e;
+              hunting  = 0;
+              mode     = M_LOCKED;
+              relock_beat.push_back(e);
             end else begin
               hunt_from = shadow_from;
               fence     = e;
@@ -610,6 +667,13 @@ package tb_framer_pkg;
             if (h >= n) return;
             if (lock_ok(boundary, next_seq, d)) begin
               accepts.push_back(d.bank);
+              // Sync word inside a failed provisional frame, after a held frame
+              if (boundary <= fence) begin
+                adopt_at   = boundary;
+                adopt_desc = d;
+                mode       = M_ADOPT;
+                continue;
+              end
               pattern_take(d);
               if (!deliver(boundary, d, crc_ok)) return;
               ref_valid = 1;
@@ -622,38 +686,22 @@ package tb_framer_pkg;
               hunting    = 1;
               hunt_start = cyc[h];
               hunt_from  = boundary;
-              fence      = boundary - 1;
-              mode       = M_HUNT;
+              if (fence < boundary - 1) fence = boundary - 1;
+              mode = M_HUNT;
             end
           end
 
           default: begin
-            int      len;
-            int      e;
-            fevent_t ev;
+            int len;
+            int e;
             len = frame_length(adopt_at);
             e   = adopt_at + len - 1;
             if (e >= n) return;
             if (frame_crc_ok(adopt_at, len)) begin
-              adopt_desc.prov = 0;
-              adopt_desc.adopt = 1;
-              ev = '{
-                  kind: EV_ADOPT,
-                  data: '0,
-                  beat_kind: SW_KIND_SYNC,
-                  sof: 0,
-                  eof: 0,
-                  desc: adopt_desc,
-                  crc_ok: 1
-              };
-              events.push_back(ev);
-              pattern_take(adopt_desc);
-              ref_valid = 1;
-              ref_seq   = adopt_desc.seq;
-              next_seq  = adopt_desc.seq + 1;
-              boundary  = e + 1;
-              hunting   = 0;
-              mode      = M_LOCKED;
+              adopt_record(adopt_desc);
+              boundary = e + 1;
+              hunting  = 0;
+              mode     = M_LOCKED;
               relock_beat.push_back(e);
             end else begin
               hunt_from = e + 1;

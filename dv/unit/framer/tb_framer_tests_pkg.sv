@@ -318,7 +318,8 @@ package tb_framer_tests_pkg;
   // A burst on the sync of a frame whose payload holds a false header. The
   // false frame ends at a chosen beat of the next frame: inside its sync or
   // header (found after the failed frame's last beat was sent), on its header
-  // end, one beat before its end, on its end, or before it starts.
+  // end, one beat before its end, on its end (passed and held by the second
+  // tracker in the verdict's beat), or before it starts.
   typedef struct {
     int       end_offset;
     bit [7:0] hit_seq;
@@ -356,7 +357,7 @@ package tb_framer_tests_pkg;
         s.burst(r, f.start, WORD_BEATS);
         c.end_offset   = offsets[i];
         c.hit_seq      = seq;
-        c.expect_adopt = (offsets[i] >= 0 && offsets[i] < length - 1);
+        c.expect_adopt = (offsets[i] >= 0);
         cases.push_back(c);
         seq++;
         add_run(seq, 4, 10, null, 1'b1);
@@ -384,6 +385,100 @@ package tb_framer_tests_pkg;
         end
       end
       if (sb.lock_losses != cases.size()) sb.error("lock loss count");
+    endfunction
+  endclass
+
+  // Frames that the second tracker passes while a provisional frame runs.
+  // Frame 8's sync is hit, and a false frame in its payload becomes the
+  // provisional frame. It ends one beat after frame 9 (EARLY), on frame 9's
+  // last beat (SAME), or two beats after the header of frame 10, which is
+  // hit so that the second tracker's boundary check fails (BOUNDARY_FAIL).
+  // In PROV_PASS frame 9 is a real provisional frame whose payload ends with
+  // a whole frame of COUNT zero.
+  typedef enum int {
+    HELD_EARLY,
+    HELD_SAME,
+    HELD_PROV_PASS,
+    HELD_BOUNDARY_FAIL
+  } held_e;
+
+  class sc_held_frame extends scenario;
+    held_e kind;
+
+    function new(string test_name, int unsigned seed, held_e held_kind);
+      super.new(test_name, seed);
+      kind = held_kind;
+    endfunction
+
+    virtual function void build();
+      frame hit;
+      frame inner;
+      frame prov;
+      add_run(0, 8, 10);
+      if (kind == HELD_PROV_PASS) begin
+        hit  = add(8, 1'b1, 1'b1, 1'b0, 10);
+        prov = make(9, 1'b1, 1'b1, 1'b0, 20);
+        inner = make(14, 1'b1, 1'b1, 1'b0, 0);
+        foreach (inner.beats[k])
+        prov.payload[prov.payload.size()-inner.length()+k] = inner.beats[k];
+        prov.finish();
+        s.add_frame(prov, r);
+        frames.push_back(prov);
+        add_run(10, 10, 10);
+      end else begin
+        int   end_pos;
+        int   length;
+        frame next;
+        hit    = make(8, 1'b1, 1'b1, 1'b0, 10);
+        length = hit.length();
+        case (kind)
+          HELD_EARLY: end_pos = 2 * length;
+          HELD_SAME:  end_pos = 2 * length - 1;
+          default:    end_pos = 2 * length + WINDOW_BEATS + 1;
+        endcase
+        plant_ending(hit, end_pos, 8'd9, 1'b1, 1'b0);
+        s.add_frame(hit, r);
+        frames.push_back(hit);
+        add_run(9, 10, 10);
+        next = by_seq(10);
+        if (kind == HELD_BOUNDARY_FAIL) s.flip(next.start + WORD_BEATS, 3);
+      end
+      s.burst(r, hit.start, WORD_BEATS);
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      int adopted;
+      sb.expect_no_record(8);
+      case (kind)
+        HELD_EARLY: begin
+          // Frame 10's sync word went out as the failed frame's last beat
+          sb.expect_record(9, 1, 1, 1);
+          sb.expect_record(10, 1, 1, 0);
+          sb.expect_record(11, 1, 0, 0);
+          expect_relock(sb, by_seq(8));
+        end
+        HELD_SAME: begin
+          sb.expect_record(9, 1, 1, 1);
+          sb.expect_record(10, 1, 0, 0);
+          expect_relock(sb, by_seq(8));
+        end
+        HELD_PROV_PASS: begin
+          sb.expect_record(9, 1, 0, 1);
+          sb.expect_record(10, 1, 0, 0);
+          sb.expect_record(14, 1, 0, 0);
+        end
+        default: begin
+          sb.expect_no_record(9);
+          sb.expect_no_record(10);
+          sb.expect_record(11, 1, 0, 3);
+        end
+      endcase
+      adopted = 0;
+      foreach (sb.got.records[i]) adopted += sb.got.records[i].adopt;
+      if (adopted != ((kind == HELD_EARLY) ? 2 : (kind == HELD_SAME) ? 1 : 0))
+        sb.error($sformatf("%0d adopted records", adopted));
+      if (sb.lock_losses != 1) sb.error("lock loss count");
+      sb.expect_each_once(0, 8'(frames[$].seq));
     endfunction
   endclass
 

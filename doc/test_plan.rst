@@ -125,7 +125,7 @@ Interface Specification.
        ``campaign``, ``prov_fail_hunt``, ``hunt_adopt``
      - ``framer``
      - ``c_prov_pass``, ``c_prov_fail_hunt``, ``c_prov_fail_adopt``,
-       ``c_hunt_adopt``, ``c_adopt_pass``
+       ``c_prov_fail_held``, ``c_hunt_adopt``, ``c_adopt_pass``
    * - Verdicts, CRC errors and missing frames (6.5)
      - ``dr7_crc``, ``review_c``, ``campaign``, ``random``
      - ``framer``
@@ -617,6 +617,9 @@ table lists the points.
    * - ``c_prov_fail_adopt``
      - A provisional frame fails its CRC and the frame of the second tracker
        is adopted
+   * - ``c_prov_fail_held``
+     - A provisional frame fails its CRC and the frame that the second
+       tracker passed while it ran is adopted
    * - ``c_hunt_adopt``
      - A candidate found while hunting overlaps beats already sent and is
        adopted

@@ -66,10 +66,14 @@ module sw_psn_cover #(
   cover property (@(posedge clk) disable iff (!rst_n) u_framer.s_cmd_idle);
 
   c_prov_fail_hunt :
-  cover property (@(posedge clk) disable iff (!rst_n) u_framer.swap && !u_framer.adopt_accept);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    u_framer.swap && !u_framer.adopt_accept && !u_framer.held_adopt);
 
   c_prov_fail_adopt :
   cover property (@(posedge clk) disable iff (!rst_n) u_framer.swap && u_framer.adopt_accept);
+
+  c_prov_fail_held :
+  cover property (@(posedge clk) disable iff (!rst_n) u_framer.held_adopt);
 
   c_hunt_adopt :
   cover property (@(posedge clk) disable iff (!rst_n) u_framer.adopt_accept && !u_framer.swap);

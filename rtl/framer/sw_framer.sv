@@ -276,7 +276,11 @@ module sw_framer #(
   fdesc_t   p_accept_desc;
   logic     p_boundary_fail;
   logic     p_header_reject;
+  // Only SEQ and BANK of a running frame are read here
+  /* verilator lint_off UNUSEDSIGNAL */
   fdesc_t   p_frame_desc;
+  fdesc_t   s_frame_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic     p_body_beat;
   sw_kind_e p_body_kind;
   logic     p_frame_end;
@@ -285,7 +289,6 @@ module sw_framer #(
   logic     s_accept_bank;
   logic     s_boundary_fail;
   logic     s_in_frame;
-  fdesc_t   s_frame_desc;
   logic     s_frame_end;
   logic     s_crc_ok;
   logic     s_passed;
@@ -460,31 +463,58 @@ module sw_framer #(
   end
 
   // Adopted record. Its missing count runs from the reference frame, however
-  // the frame was found.
-  logic   adopt_record;
-  fdesc_t record_desc;
+  // the frame was found. Each tracker's record is formed when it accepts,
+  // which keeps the subtract off the path through the verdict. The reference
+  // frame does not change between the accept and the adoption.
+  function automatic fdesc_t adopted(fdesc_t frame, logic ref_valid, logic [7:0] ref_seq);
+    adopted              = frame;
+    adopted.adopt        = 1'b1;
+    adopted.miss         = ref_valid ? (frame.seq - ref_seq - SW_SEQ_W'(1'b1)) : '0;
+    adopted.miss_unknown = !ref_valid;
+  endfunction
+
+  fdesc_t [1:0] adopted_q;
+  logic   [1:0] adopted_gap_q;
+  logic         adopt_record;
+  fdesc_t       record_desc;
+  logic         record_gap;
+
+  for (genvar t = 0; t < 2; t++) begin : g_adopted
+    fdesc_t record;
+
+    assign record = adopted(trk_accept_desc[t], ref_valid_q, ref_seq_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        adopted_q[t]     <= '0;
+        adopted_gap_q[t] <= 1'b0;
+      end else if (s3_valid_q && trk_accept[t]) begin
+        adopted_q[t]     <= record;
+        adopted_gap_q[t] <= record.miss_unknown || (record.miss != '0);
+      end
+    end
+  end
 
   assign adopt_record = adopt_done || held_adopt;
-
-  always_comb begin
-    record_desc              = held_adopt ? s_frame_desc : p_frame_desc;
-    record_desc.adopt        = 1'b1;
-    record_desc.miss         = ref_valid_q ? (record_desc.seq - ref_seq_q - SW_SEQ_W'(1'b1)) : '0;
-    record_desc.miss_unknown = !ref_valid_q;
-  end
+  assign record_desc  = held_adopt ? adopted_q[shadow] : adopted_q[prim_q];
+  assign record_gap   = held_adopt ? adopted_gap_q[shadow] : adopted_gap_q[prim_q];
 
   // Open pattern as the sequencer will see it
   /* verilator lint_off UNUSEDSIGNAL */
   fdesc_t       pattern_desc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic   [1:0] pattern_d;
+  logic         pattern_gap;
 
   assign pattern_desc = deliver_accept ? p_accept_desc : record_desc;
+
+  assign pattern_gap = deliver_accept ? (p_accept_desc.miss_unknown || (p_accept_desc.miss != '0)) :
+      record_gap;
 
   always_comb begin
     pattern_d = {pattern_open_q, pattern_bank_q};
     if (deliver_accept || adopt_record) begin
-      if (pattern_desc.miss_unknown || (pattern_desc.miss != '0)) pattern_d[1] = 1'b0;
+      if (pattern_gap) pattern_d[1] = 1'b0;
       if (pattern_desc.first) pattern_d = {1'b1, pattern_desc.bank};
       if (pattern_desc.last) pattern_d[1] = 1'b0;
     end
@@ -914,6 +944,11 @@ module sw_framer #(
     held_adopt |-> (fstate_q == F_PROV) && p_frame_end && !p_crc_ok && (held_q || s_passed));
   a_one_adoption :
   assert property (@(posedge clk) disable iff (!rst_n) !(held_adopt && adopt_accept));
+  a_record_from_reference :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    adopt_record |-> record_desc.seq == (held_adopt ? s_frame_desc.seq : p_frame_desc.seq) &&
+    record_desc.miss_unknown == !ref_valid_q && (!ref_valid_q ||
+    record_desc.miss == record_desc.seq - ref_seq_q - SW_SEQ_W'(1'b1)));
   a_record_after_verdict :
   assert property (@(posedge clk) disable iff (!rst_n)
     record_after_q && !vrd_hold_q |-> out_d.desc_valid && out_d.desc.adopt && !out_d.beat);

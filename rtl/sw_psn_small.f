@@ -12,6 +12,7 @@ rtl/common/sw_tree_fanout.sv
 rtl/common/sw_tree_merge.sv
 rtl/framer/sw_crc32c.sv
 rtl/framer/sw_delin.sv
+rtl/framer/sw_frame_line.sv
 rtl/framer/sw_framer.sv
 rtl/sched/sw_slot_sched.sv
 rtl/sched/sw_seq_ingest.sv

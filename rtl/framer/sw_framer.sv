@@ -36,9 +36,6 @@ module sw_framer #(
   localparam int unsigned BODY_W = SW_COUNT_W + PLEN_W;
   localparam int unsigned MUL_SPLIT = 7;
   localparam int unsigned FRESH_W = $clog2(WINDOW_BEATS);
-  // Room for the stalls of two adopted records on the 32-bit bus
-  localparam int unsigned DEPTH = (WINDOW_BEATS < 4) ? 8 : 2 * WINDOW_BEATS;
-  localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam logic [FRESH_W-1:0] PENDING_FULL = FRESH_W'(WINDOW_BEATS - 1);
 
   // Sync and header plus CRC field, rounded up to whole beats
@@ -51,10 +48,10 @@ module sw_framer #(
     F_ADOPT  = 2'd3
   } fstate_e;
 
+  // Beat as it enters the delay line
   typedef struct packed {
     logic         keep;
     sw_kind_e     kind;
-    logic         sof;
     logic         eof;
     logic         crc_ok;
     logic         adopt_rec;
@@ -558,24 +555,12 @@ module sw_framer #(
   // Delay line
   // --------------------------------------------------------------------------
 
-  // Every beat enters the delay line. The newest pending_q beats may still
-  // become the sync and header of a frame and are held back. Older beats
-  // leave in order, as output beats or as gaps.
-
-  entry_t               line_q          [DEPTH];
-  logic   [    PTR_W:0] wr_q;
-  logic   [    PTR_W:0] rd_q;
-  logic   [    PTR_W:0] occupancy;
   entry_t               push_entry;
-  entry_t               head;
-  entry_t               behind;
-  entry_t               sel;
-  logic                 skip;
-  logic                 pop;
   logic   [FRESH_W-1:0] pending_d;
-  fdesc_t               desc_q;
-  fdesc_t               adopt_desc_q;
-  logic                 adopt_pending_q;
+  logic                 out_bank;
+  logic                 adopt_pending;
+  logic                 adopt_bank;
+  fdesc_t               deliver_desc;
 
   always_comb begin
     push_entry      = '0;
@@ -595,6 +580,8 @@ module sw_framer #(
     end
   end
 
+  // The newest pending_q beats may still become the sync and header of a
+  // frame and are held back in the line
   always_comb begin
     pending_d = pending_q;
     if (s3_valid_q) begin
@@ -604,139 +591,41 @@ module sw_framer #(
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int e = 0; e < DEPTH; e++) line_q[e] <= '0;
-      wr_q      <= '0;
-      pending_q <= '0;
-    end else begin
-      pending_q <= pending_d;
-      if (s3_valid_q) begin
-        // Sync and header beats of the accepted frame
-        if (deliver_accept) begin
-          for (int e = 0; e < DEPTH; e++) begin
-            logic [PTR_W-1:0] age;
-            age = wr_q[PTR_W-1:0] - PTR_W'(e);
-            if ((age != '0) && (age < PTR_W'(WINDOW_BEATS))) begin
-              line_q[e].keep <= 1'b1;
-              line_q[e].kind <= (age >= PTR_W'(WORD_BEATS)) ? SW_KIND_SYNC : SW_KIND_HEADER;
-              line_q[e].sof  <= (age == PTR_W'(WINDOW_BEATS - 1));
-            end
-          end
-        end
-        line_q[wr_q[PTR_W-1:0]] <= push_entry;
-        wr_q                    <= wr_q + 1'b1;
-      end
-    end
+    if (!rst_n) pending_q <= '0;
+    else pending_q <= pending_d;
   end
-
-  // --------------------------------------------------------------------------
-  // Output stage
-  // --------------------------------------------------------------------------
-
-  fstream_t out_d;
-  fstream_t out_q;
-  logic     out_bank_q;
-  logic     vrd_hold_q;
-  logic     vrd_hold_d;
-  logic     vrd_ok_q;
-  logic     vrd_ok_d;
-  logic     record_after_q;
-  logic     record_after_d;
-
-  assign occupancy = wr_q - rd_q;
-  assign head      = line_q[rd_q[PTR_W-1:0]];
-  assign behind    = line_q[rd_q[PTR_W-1:0]+PTR_W'(1'b1)];
-
-  // A gap at the head leaves together with the entry behind it, so that the
-  // stalls below drain while the framer hunts or adopts
-  assign skip      = !head.keep && !head.adopt_rec &&
-                     (occupancy > (PTR_W + 1)'(pending_q) + (PTR_W + 1)'(1'b1));
-  assign sel       = skip ? behind : head;
-
-  // An adopted record waits one cycle when a verdict is already due. The
-  // record of a held frame rides on the failed provisional frame's last beat
-  // and leaves two cycles after it, after that frame's verdict, so no beat or
-  // record may leave in between.
-  assign pop       = (occupancy > (PTR_W + 1)'(pending_q)) &&
-                     !(sel.adopt_rec && !sel.eof && vrd_hold_q) &&
-                     !(record_after_q && (sel.keep || sel.adopt_rec));
 
   always_comb begin
-    out_d          = '0;
-    vrd_hold_d     = 1'b0;
-    vrd_ok_d       = vrd_ok_q;
-    record_after_d = record_after_q && vrd_hold_q;
-    if (vrd_hold_q) begin
-      out_d.vrd_valid  = 1'b1;
-      out_d.vrd_crc_ok = vrd_ok_q;
-    end else if (record_after_q) begin
-      out_d.desc_valid = 1'b1;
-      out_d.desc       = adopt_desc_q;
-      out_d.vrd_valid  = 1'b1;
-      out_d.vrd_crc_ok = 1'b1;
-    end
-    if (pop) begin
-      if (sel.keep) begin
-        out_d.beat = 1'b1;
-        out_d.kind = sel.kind;
-        out_d.sof  = sel.sof;
-        out_d.eof  = sel.eof;
-        out_d.data = sel.data;
-        if (sel.sof) begin
-          out_d.desc_valid = 1'b1;
-          out_d.desc       = desc_q;
-        end
-      end
-      if (sel.eof) begin
-        vrd_hold_d     = 1'b1;
-        vrd_ok_d       = sel.crc_ok;
-        record_after_d = sel.adopt_rec;
-      end else if (sel.adopt_rec) begin
-        out_d.desc_valid = 1'b1;
-        out_d.desc       = adopt_desc_q;
-        out_d.vrd_valid  = 1'b1;
-        out_d.vrd_crc_ok = 1'b1;
-      end
-    end
+    deliver_desc      = p_accept_desc;
+    deliver_desc.prov = p_accept_hunt;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_q           <= '0;
-      out_q          <= '0;
-      out_bank_q     <= 1'b0;
-      vrd_hold_q     <= 1'b0;
-      vrd_ok_q       <= 1'b0;
-      record_after_q <= 1'b0;
-    end else begin
-      rd_q           <= rd_q + (PTR_W + 1)'(skip) + (PTR_W + 1)'(pop);
-      out_q          <= out_d;
-      out_bank_q     <= sel.bank;
-      vrd_hold_q     <= vrd_hold_d;
-      vrd_ok_q       <= vrd_ok_d;
-      record_after_q <= record_after_d;
-    end
-  end
-
-  // Descriptors wait here for their sof beat or adopted record
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      desc_q          <= '0;
-      adopt_desc_q    <= '0;
-      adopt_pending_q <= 1'b0;
-    end else begin
-      if (deliver_accept) begin
-        desc_q      <= p_accept_desc;
-        desc_q.prov <= p_accept_hunt;
-      end
-      if (adopt_record) begin
-        adopt_desc_q    <= record_desc;
-        adopt_pending_q <= 1'b1;
-      end else if (out_q.desc_valid && out_q.desc.adopt) begin
-        adopt_pending_q <= 1'b0;
-      end
-    end
-  end
+  sw_frame_line #(
+      .CFG      (CFG),
+      .fstream_t(fstream_t),
+      .fdesc_t  (fdesc_t)
+  ) u_line (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push          (s3_valid_q),
+      .push_keep     (push_entry.keep),
+      .push_kind     (push_entry.kind),
+      .push_eof      (push_entry.eof),
+      .push_crc_ok   (push_entry.crc_ok),
+      .push_adopt_rec(push_entry.adopt_rec),
+      .push_bank     (push_entry.bank),
+      .push_data     (push_entry.data),
+      .mark_window   (s3_valid_q && deliver_accept),
+      .pending       (pending_q),
+      .deliver       (deliver_accept),
+      .deliver_desc  (deliver_desc),
+      .record        (adopt_record),
+      .record_desc   (record_desc),
+      .out           (out),
+      .out_bank      (out_bank),
+      .adopt_pending (adopt_pending),
+      .adopt_bank    (adopt_bank)
+  );
 
   // --------------------------------------------------------------------------
   // Bank use and status
@@ -751,7 +640,7 @@ module sw_framer #(
       for (int b = 0; b < 2; b++) begin
         delivered_q[b] <= delivered_q[b] +
                           2'(deliver_accept && (p_accept_desc.bank == 1'(b))) -
-                          2'(out_q.beat && out_q.eof && (out_bank_q == 1'(b)));
+                          2'(out.beat && out.eof && (out_bank == 1'(b)));
       end
     end
   end
@@ -762,7 +651,7 @@ module sw_framer #(
                   (trk_in_frame[0] && (trk_frame_desc[0].bank == 1'(b))) ||
                   (trk_in_frame[1] && (trk_frame_desc[1].bank == 1'(b))) ||
                   (held_q && (s_frame_desc.bank == 1'(b))) ||
-                  (adopt_pending_q && (adopt_desc_q.bank == 1'(b)));
+                  (adopt_pending && (adopt_bank == 1'(b)));
     end
   end
 
@@ -783,7 +672,6 @@ module sw_framer #(
     end
   end
 
-  assign out          = out_q;
   assign events       = events_q;
   assign locked       = (fstate_q == F_LOCKED);
   assign prov         = (fstate_q == F_PROV);
@@ -837,70 +725,14 @@ module sw_framer #(
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic     chk_in_frame_q;
-  sw_kind_e chk_kind_q;
-  int       chk_run_q;
-  logic     chk_desc_busy_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chk_in_frame_q  <= 1'b0;
-      chk_kind_q      <= SW_KIND_SYNC;
-      chk_run_q       <= 0;
-      chk_desc_busy_q <= 1'b0;
-    end else begin
-      if (out_q.beat) begin
-        chk_in_frame_q <= !out_q.eof;
-        chk_kind_q     <= out_q.kind;
-        chk_run_q      <= (out_q.sof || (out_q.kind != chk_kind_q)) ? 1 : chk_run_q + 1;
-      end
-      if (deliver_accept) chk_desc_busy_q <= 1'b1;
-      else if (pop && head.keep && head.sof) chk_desc_busy_q <= 1'b0;
-    end
-  end
-
-  a_line_room :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= (PTR_W + 1)'(DEPTH - 1));
-  a_pending_in_line :
-  assert property (@(posedge clk) disable iff (!rst_n) (PTR_W + 1)'(pending_q) <= occupancy);
   a_deliver_whole_window :
   assert property (@(posedge clk) disable iff (!rst_n)
     deliver_accept |-> pending_q == PENDING_FULL);
-  a_desc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) deliver_accept |-> !chk_desc_busy_q);
-  a_adopt_desc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) adopt_record |-> !adopt_pending_q);
   a_beats_only_delivered :
   assert property (@(posedge clk) disable iff (!rst_n)
     s3_valid_q && push_entry.keep |-> (fstate_q inside {F_PROV, F_LOCKED}) || deliver_accept);
   a_shadow_only_provisional :
   assert property (@(posedge clk) disable iff (!rst_n) fstate_q != F_PROV |-> trk_idle[shadow]);
-  a_sof_is_sync :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.beat && out_q.sof |-> !chk_in_frame_q && out_q.kind == SW_KIND_SYNC && out_q.desc_valid);
-  a_beat_inside_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.beat && !out_q.sof |-> chk_in_frame_q && out_q.kind >= chk_kind_q);
-  a_word_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.beat && !out_q.sof && out_q.kind != chk_kind_q && chk_kind_q != SW_KIND_PAYLOAD
-    |-> chk_run_q == WORD_BEATS);
-  a_eof_is_crc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.beat && out_q.eof |-> out_q.kind == SW_KIND_CRC &&
-    (out_q.kind == chk_kind_q ? chk_run_q + 1 : 1) == WORD_BEATS);
-  a_verdict_follows_eof :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.beat && out_q.eof |=> out_q.vrd_valid && !(out_q.desc_valid && out_q.desc.adopt));
-  a_verdict_has_eof :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.vrd_valid && !(out_q.desc_valid && out_q.desc.adopt) |-> $past(
-      out_q.beat && out_q.eof
-  ));
-  a_desc_placement :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.desc_valid |-> (out_q.beat && out_q.sof && !out_q.desc.adopt) ||
-    (!out_q.beat && out_q.desc.adopt && out_q.vrd_valid && out_q.vrd_crc_ok));
   a_accept_one_bank :
   assert property (@(posedge clk) disable iff (!rst_n) !(deliver_accept && adopt_accept));
   a_in_use_on_accept :
@@ -930,7 +762,7 @@ module sw_framer #(
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {out_q.beat, out_q.desc_valid, out_q.vrd_valid, accept_valid, in_use}
+      {out.beat, out.desc_valid, out.vrd_valid, accept_valid, in_use}
   ));
 
   // Held frame
@@ -949,9 +781,6 @@ module sw_framer #(
     adopt_record |-> record_desc.seq == (held_adopt ? s_frame_desc.seq : p_frame_desc.seq) &&
     record_desc.miss_unknown == !ref_valid_q && (!ref_valid_q ||
     record_desc.miss == record_desc.seq - ref_seq_q - SW_SEQ_W'(1'b1)));
-  a_record_after_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    record_after_q && !vrd_hold_q |-> out_d.desc_valid && out_d.desc.adopt && !out_d.beat);
 `endif
 
 endmodule

@@ -12,12 +12,12 @@
 # reset rather than cycle by cycle.
 
 [gold]
-read_slang -D SYNTHESIS -I gold/rtl --top sw_framer gold/rtl/sw_pkg.sv gold/rtl/build/small/sw_build_pkg.sv gold/rtl/framer/sw_crc32c.sv gold/rtl/framer/sw_delin.sv gold/rtl/framer/sw_framer.sv
+read_slang -D SYNTHESIS -I gold/rtl --top sw_framer gold/rtl/sw_pkg.sv gold/rtl/build/small/sw_build_pkg.sv gold/rtl/framer/sw_crc32c.sv gold/rtl/framer/sw_delin.sv gold/rtl/framer/sw_frame_line.sv gold/rtl/framer/sw_framer.sv
 prep -flatten -top sw_framer
 memory_map
 
 [gate]
-read_slang -D SYNTHESIS -I gate/rtl --top sw_framer gate/rtl/sw_pkg.sv gate/rtl/build/small/sw_build_pkg.sv gate/rtl/framer/sw_crc32c.sv gate/rtl/framer/sw_delin.sv gate/rtl/framer/sw_framer.sv
+read_slang -D SYNTHESIS -I gate/rtl --top sw_framer gate/rtl/sw_pkg.sv gate/rtl/build/small/sw_build_pkg.sv gate/rtl/framer/sw_crc32c.sv gate/rtl/framer/sw_delin.sv gate/rtl/framer/sw_frame_line.sv gate/rtl/framer/sw_framer.sv
 prep -flatten -top sw_framer
 memory_map
 

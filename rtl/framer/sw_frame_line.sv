@@ -1,0 +1,287 @@
+// ============================================================================
+// sw_frame_line.sv : framer delay line and output stage
+// ============================================================================
+
+module sw_frame_line #(
+    parameter sw_pkg::sw_cfg_t CFG = sw_build_pkg::SW_CFG,
+    parameter type fstream_t = sw_build_pkg::fstream_t,
+    parameter type fdesc_t = sw_build_pkg::fdesc_t,
+    localparam int unsigned W = CFG.bus_width,
+    localparam int unsigned WORD_BEATS = 32 / W,
+    localparam int unsigned WINDOW_BEATS = 2 * WORD_BEATS,
+    localparam int unsigned FRESH_W = $clog2(WINDOW_BEATS)
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           push,
+    input  logic                           push_keep,
+    input  sw_pkg::sw_kind_e               push_kind,
+    input  logic                           push_eof,
+    input  logic                           push_crc_ok,
+    input  logic                           push_adopt_rec,
+    input  logic                           push_bank,
+    input  logic             [      W-1:0] push_data,
+    input  logic                           mark_window,
+    input  logic             [FRESH_W-1:0] pending,
+    input  logic                           deliver,
+    input  fdesc_t                         deliver_desc,
+    input  logic                           record,
+    input  fdesc_t                         record_desc,
+    output fstream_t                       out,
+    output logic                           out_bank,
+    output logic                           adopt_pending,
+    output logic                           adopt_bank
+);
+
+  import sw_pkg::*;
+
+  // Room for the stalls of two adopted records on the 32-bit bus
+  localparam int unsigned DEPTH = (WINDOW_BEATS < 4) ? 8 : 2 * WINDOW_BEATS;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  typedef struct packed {
+    logic         keep;
+    sw_kind_e     kind;
+    logic         sof;
+    logic         eof;
+    logic         crc_ok;
+    logic         adopt_rec;
+    logic         bank;
+    logic [W-1:0] data;
+  } entry_t;
+
+  // --------------------------------------------------------------------------
+  // Delay line
+  // --------------------------------------------------------------------------
+
+  // Every beat enters the delay line. The newest pending beats may still
+  // become the sync and header of a frame and are held back. Older beats
+  // leave in order, as output beats or as gaps.
+
+  entry_t           line_q       [DEPTH];
+  logic   [PTR_W:0] wr_q;
+  logic   [PTR_W:0] rd_q;
+  logic   [PTR_W:0] occupancy;
+  entry_t           push_entry;
+  entry_t           head;
+  entry_t           behind;
+  entry_t           sel;
+  logic             skip;
+  logic             pop;
+  fdesc_t           desc_q;
+  fdesc_t           adopt_desc_q;
+  logic             adopt_pending_q;
+
+  always_comb begin
+    push_entry           = '0;
+    push_entry.keep      = push_keep;
+    push_entry.kind      = push_kind;
+    push_entry.eof       = push_eof;
+    push_entry.crc_ok    = push_crc_ok;
+    push_entry.adopt_rec = push_adopt_rec;
+    push_entry.bank      = push_bank;
+    push_entry.data      = push_data;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < DEPTH; e++) line_q[e] <= '0;
+      wr_q <= '0;
+    end else if (push) begin
+      // Sync and header beats of the accepted frame
+      if (mark_window) begin
+        for (int e = 0; e < DEPTH; e++) begin
+          logic [PTR_W-1:0] age;
+          age = wr_q[PTR_W-1:0] - PTR_W'(e);
+          if ((age != '0) && (age < PTR_W'(WINDOW_BEATS))) begin
+            line_q[e].keep <= 1'b1;
+            line_q[e].kind <= (age >= PTR_W'(WORD_BEATS)) ? SW_KIND_SYNC : SW_KIND_HEADER;
+            line_q[e].sof  <= (age == PTR_W'(WINDOW_BEATS - 1));
+          end
+        end
+      end
+      line_q[wr_q[PTR_W-1:0]] <= push_entry;
+      wr_q                    <= wr_q + 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output stage
+  // --------------------------------------------------------------------------
+
+  fstream_t out_d;
+  fstream_t out_q;
+  logic     out_bank_q;
+  logic     vrd_hold_q;
+  logic     vrd_hold_d;
+  logic     vrd_ok_q;
+  logic     vrd_ok_d;
+  logic     record_after_q;
+  logic     record_after_d;
+
+  assign occupancy = wr_q - rd_q;
+  assign head      = line_q[rd_q[PTR_W-1:0]];
+  assign behind    = line_q[rd_q[PTR_W-1:0]+PTR_W'(1'b1)];
+
+  // A gap at the head leaves together with the entry behind it, so that the
+  // stalls below drain while the framer hunts or adopts
+  assign skip      = !head.keep && !head.adopt_rec &&
+                     (occupancy > (PTR_W + 1)'(pending) + (PTR_W + 1)'(1'b1));
+  assign sel       = skip ? behind : head;
+
+  // An adopted record waits one cycle when a verdict is already due. The
+  // record of a held frame rides on the failed provisional frame's last beat
+  // and leaves two cycles after it, after that frame's verdict, so no beat or
+  // record may leave in between.
+  assign pop       = (occupancy > (PTR_W + 1)'(pending)) &&
+                     !(sel.adopt_rec && !sel.eof && vrd_hold_q) &&
+                     !(record_after_q && (sel.keep || sel.adopt_rec));
+
+  always_comb begin
+    out_d          = '0;
+    vrd_hold_d     = 1'b0;
+    vrd_ok_d       = vrd_ok_q;
+    record_after_d = record_after_q && vrd_hold_q;
+    if (vrd_hold_q) begin
+      out_d.vrd_valid  = 1'b1;
+      out_d.vrd_crc_ok = vrd_ok_q;
+    end else if (record_after_q) begin
+      out_d.desc_valid = 1'b1;
+      out_d.desc       = adopt_desc_q;
+      out_d.vrd_valid  = 1'b1;
+      out_d.vrd_crc_ok = 1'b1;
+    end
+    if (pop) begin
+      if (sel.keep) begin
+        out_d.beat = 1'b1;
+        out_d.kind = sel.kind;
+        out_d.sof  = sel.sof;
+        out_d.eof  = sel.eof;
+        out_d.data = sel.data;
+        if (sel.sof) begin
+          out_d.desc_valid = 1'b1;
+          out_d.desc       = desc_q;
+        end
+      end
+      if (sel.eof) begin
+        vrd_hold_d     = 1'b1;
+        vrd_ok_d       = sel.crc_ok;
+        record_after_d = sel.adopt_rec;
+      end else if (sel.adopt_rec) begin
+        out_d.desc_valid = 1'b1;
+        out_d.desc       = adopt_desc_q;
+        out_d.vrd_valid  = 1'b1;
+        out_d.vrd_crc_ok = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_q           <= '0;
+      out_q          <= '0;
+      out_bank_q     <= 1'b0;
+      vrd_hold_q     <= 1'b0;
+      vrd_ok_q       <= 1'b0;
+      record_after_q <= 1'b0;
+    end else begin
+      rd_q           <= rd_q + (PTR_W + 1)'(skip) + (PTR_W + 1)'(pop);
+      out_q          <= out_d;
+      out_bank_q     <= sel.bank;
+      vrd_hold_q     <= vrd_hold_d;
+      vrd_ok_q       <= vrd_ok_d;
+      record_after_q <= record_after_d;
+    end
+  end
+
+  // Descriptors wait here for their sof beat or adopted record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_q          <= '0;
+      adopt_desc_q    <= '0;
+      adopt_pending_q <= 1'b0;
+    end else begin
+      if (deliver) desc_q <= deliver_desc;
+      if (record) begin
+        adopt_desc_q    <= record_desc;
+        adopt_pending_q <= 1'b1;
+      end else if (out_q.desc_valid && out_q.desc.adopt) begin
+        adopt_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  assign out           = out_q;
+  assign out_bank      = out_bank_q;
+  assign adopt_pending = adopt_pending_q;
+  assign adopt_bank    = adopt_desc_q.bank;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic     chk_in_frame_q;
+  sw_kind_e chk_kind_q;
+  int       chk_run_q;
+  logic     chk_desc_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_in_frame_q  <= 1'b0;
+      chk_kind_q      <= SW_KIND_SYNC;
+      chk_run_q       <= 0;
+      chk_desc_busy_q <= 1'b0;
+    end else begin
+      if (out_q.beat) begin
+        chk_in_frame_q <= !out_q.eof;
+        chk_kind_q     <= out_q.kind;
+        chk_run_q      <= (out_q.sof || (out_q.kind != chk_kind_q)) ? 1 : chk_run_q + 1;
+      end
+      if (deliver) chk_desc_busy_q <= 1'b1;
+      else if (pop && sel.keep && sel.sof) chk_desc_busy_q <= 1'b0;
+    end
+  end
+
+  a_line_room :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= (PTR_W + 1)'(DEPTH - 1));
+  a_pending_in_line :
+  assert property (@(posedge clk) disable iff (!rst_n) (PTR_W + 1)'(pending) <= occupancy);
+  a_desc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) deliver |-> !chk_desc_busy_q);
+  a_adopt_desc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) record |-> !adopt_pending_q);
+  a_mark_with_push :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_window |-> push && deliver);
+  a_sof_is_sync :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_q.beat && out_q.sof |-> !chk_in_frame_q && out_q.kind == SW_KIND_SYNC && out_q.desc_valid);
+  a_beat_inside_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_q.beat && !out_q.sof |-> chk_in_frame_q && out_q.kind >= chk_kind_q);
+  a_word_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_q.beat && !out_q.sof && out_q.kind != chk_kind_q && chk_kind_q != SW_KIND_PAYLOAD
+    |-> chk_run_q == WORD_BEATS);
+  a_eof_is_crc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_q.beat && out_q.eof |-> out_q.kind == SW_KIND_CRC &&
+    (out_q.kind == chk_kind_q ? chk_run_q + 1 : 1) == WORD_BEATS);
+  a_verdict_follows_eof :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_q.beat && out_q.eof |=> out_q.vrd_valid && !(out_q.desc_valid && out_q.desc.adopt));
+  a_verdict_has_eof :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_q.vrd_valid && !(out_q.desc_valid && out_q.desc.adopt) |-> $past(
+      out_q.beat && out_q.eof
+  ));
+  a_desc_placement :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_q.desc_valid |-> (out_q.beat && out_q.sof && !out_q.desc.adopt) ||
+    (!out_q.beat && out_q.desc.adopt && out_q.vrd_valid && out_q.vrd_crc_ok));
+  a_record_after_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_after_q && !vrd_hold_q |-> out_d.desc_valid && out_d.desc.adopt && !out_d.beat);
+`endif
+
+endmodule

@@ -36,7 +36,7 @@ The table lists the units and their modules.
    * - Unit
      - Modules
    * - Framer
-     - ``sw_framer``, ``sw_delin``, ``sw_crc32c``
+     - ``sw_framer``, ``sw_delin``, ``sw_frame_line``, ``sw_crc32c``
    * - Slot scheduler and sequencer
      - ``sw_slot_sched``, ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``,
        ``sw_seq_unload``, ``sw_seq_queue``
@@ -148,6 +148,38 @@ and no beats.
 The framer delays beats by the sync and header length plus a few cycles, so
 the descriptor is known before the frame's first beat leaves it, and the
 payload length is known before the first payload beat leaves it.
+
+The framer holds two trackers (``sw_delin``) of one design. The primary
+tracker follows the lock state, and the second tracker hunts only while a
+provisional frame runs. When a provisional frame fails, the two swap roles,
+so the tracker that found the adopted frame goes on as primary without its
+state being copied.
+
+A frame that the second tracker passes while the provisional frame runs is
+held (``held_q``). The tracker keeps the frame's descriptor and waits at the
+next boundary under the LOCKED rule. The hold ends at the provisional
+verdict, when the tracker accepts its next frame and when the candidate at
+the boundary fails. When the provisional frame fails with a frame held, or
+while the second tracker passes a frame in the same cycle, the framer loads
+the reference frame from that frame and goes to LOCKED at its boundary. The
+ADOPT record rides on the failed frame's last beat in the delay line and
+leaves two cycles after it, behind the failed frame's verdict, and nothing
+else leaves in between.
+
+When the held frame ended before the failed frame, the next frame's sync word
+starts inside beats that were already sent with the failed frame. That frame
+cannot be delivered, so the framer adopts it from LOCKED, as it adopts such a
+candidate found while hunting, and it receives an ADOPT record with a
+missing count of zero when it passes. Every adopted record takes its missing
+count from the reference frame when it is made, and the count is unknown
+only when no reference frame exists.
+
+The delay line and the output stage sit in ``sw_frame_line``. The line holds
+eight entries on the 32-bit bus and 16 on the 8-bit bus. Every adopted
+record that must wait for a verdict costs one or two cycles in which no
+entry leaves. To take that backlog out again, a gap at the head of the line
+leaves together with the entry behind it, which happens while the framer
+hunts or tracks an adopted frame.
 
 3.2 Sequencer queues
 --------------------
@@ -594,7 +626,10 @@ The latency from a payload beat at ``pkt_in`` to the same beat at
 Egress). Its fixed part D_0 adds the framer delay D_F, the ingest delay (4),
 the stimulus FIFO (2), the unload release (1), L_R, L_M and the send
 register (1). D_F is at most 3 + 2 x 32 / W cycles as the framer is built, so
-D_0 is 27 cycles in the large build and 31 in the small build.
+D_0 is 27 cycles in the large build and 31 in the small build. An adopted
+record that waits for a verdict adds one or two cycles to D_F for the frames
+that follow it, until an idle beat, a hunt or an adopted frame drains the
+delay line (section 3.1).
 
 5 Configuration Bus
 ===================

@@ -30,7 +30,7 @@ for each build unless the table says otherwise.
      - Design modules under test
    * - ``framer``
      - ``tb_framer``
-     - ``sw_framer``, ``sw_delin``, ``sw_crc32c``
+     - ``sw_framer``, ``sw_delin``, ``sw_frame_line``, ``sw_crc32c``
    * - ``seq``
      - ``tb_seq``
      - ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``, ``sw_seq_unload``,

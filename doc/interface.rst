@@ -764,7 +764,9 @@ entered at ``pkt_in``:
   D_IO = D_0 + ceil(P / W) + T_W
 
 P is the widest packet of the frames in flight, so a beat that follows a
-frame of a wider bank waits for that bank's packets. The table gives D_0 and
+frame of a wider bank waits for that bank's packets. After a frame record
+with ADOPT set, beats can leave up to two cycles later than D_IO until the
+input next idles or the framer next hunts. The table gives D_0 and
 the bound at P_MAX, which holds for every mix of banks.
 
 .. list-table::

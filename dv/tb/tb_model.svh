@@ -147,7 +147,8 @@ class tb_model;
   int second_bound;
   tb_fevent second_frame;
   bit [7:0] second_prev;
-  bit second_waived;
+  // Last frame of the second tracker, while it passed and no candidate has failed since
+  tb_fevent second_held;
 
   tb_fevent events[$];
   bit debug;
@@ -378,22 +379,31 @@ class tb_model;
     return 3 * FIELD_BEATS + (count * packet_width + W - 1) / W;
   endfunction
 
-  // HUNT_LIMIT is judged in the cycle of the candidate's last header beat
+  // HUNT_LIMIT is judged in the cycle of the candidate's last header beat. The count runs
+  // from reset or the loss of lock, through failed provisional and adopted frames.
   function bit limit_expired(int start);
     return in_cycle[start+2*FIELD_BEATS-1] - hunt_start > hunt_limit;
+  endfunction
+
+  // Missing count of a frame adopted at this beat
+  function void adopted_miss(tb_fevent frame, int beat);
+    frame.miss_unknown = !has_ref || in_cycle[beat] - hunt_start > hunt_limit;
+    frame.miss = frame.miss_unknown ? 0 : int'(8'(frame.seq - ref_seq - 1));
   endfunction
 
   function bit hunt_expired(longint now);
     return mode == FR_HUNT && now - hunt_start > hunt_limit;
   endfunction
 
-  // Candidate at a beat boundary: locked applies SEQ = previous + 1, else the hunt window
+  // Candidate at a beat boundary: locked applies SEQ = previous + 1, else the hunt window.
+  // The second tracker's boundary applies both, and its missing count is from the reference.
   function bit candidate(int start, bit locked, bit [7:0] previous, bit bank_rule,
                          output tb_fevent frame, input bit second = 0);
     bit [31:0] header;
     tb_cfg_version version;
     tb_bank bank;
     bit [7:0] distance;
+    bit waived;
     frame = null;
     if (field(start) != SYNC_WORD) return 0;
     header = field(start + FIELD_BEATS);
@@ -414,10 +424,11 @@ class tb_model;
     frame.cfg = bank;
     frame.stop = start + frame_beats(frame.count, bank.packet_width);
     frame.source = (in_index[start] == 0) ? in_source[start] : -1;
-    if (locked) begin
-      if (frame.seq != 8'(previous + 1)) return 0;
+    waived = has_ref && limit_expired(start);
+    if (locked && frame.seq != 8'(previous + 1)) return 0;
+    if (locked && !second) begin
       frame.miss = 0;
-    end else if (has_ref && (second ? second_waived : limit_expired(start))) begin
+    end else if (waived) begin
       frame.miss_unknown = 1;
     end else if (has_ref) begin
       distance = frame.seq - ref_seq;
@@ -458,9 +469,7 @@ class tb_model;
       second_active = 1;
       second_mode   = FR_HUNT;
       second_hunt   = frame.start + 1;
-      // The second tracker keeps the waiver that took the provisional frame, because the
-      // hunt it continues had already expired
-      second_waived = has_ref && frame.miss_unknown;
+      second_held   = null;
     end
   endfunction
 
@@ -471,8 +480,7 @@ class tb_model;
         hunt_pos++;
         // A frame whose first beats went out inside a failed frame can only be adopted
         if (frame.start < delivered_end) begin
-          frame.miss_unknown = !has_ref;
-          frame.miss = has_ref ? int'(8'(frame.seq - ref_seq - 1)) : 0;
+          adopted_miss(frame, beat);
           current = frame;
           in_adopt = 1;
           mode = FR_FRAME;
@@ -489,7 +497,6 @@ class tb_model;
   // A provisional or adopted frame that fails its CRC was never locked
   function void go_hunt(int beat, int not_before);
     mode = FR_HUNT;
-    hunt_start = in_cycle[beat];
     hunt_pos = beat - 2 * FIELD_BEATS + 2;
     if (hunt_pos < not_before) hunt_pos = not_before;
   endfunction
@@ -499,7 +506,7 @@ class tb_model;
     case (second_mode)
       FR_HUNT:
       while (second_hunt + 2 * FIELD_BEATS - 1 <= beat) begin
-        if (candidate(second_hunt, 0, 0, 0, frame, 1)) begin
+        if (candidate(second_hunt, 0, 0, 1, frame, 1)) begin
           second_hunt++;
           second_frame = frame;
           second_mode  = FR_FRAME;
@@ -509,16 +516,25 @@ class tb_model;
       end
       FR_FRAME:
       if (beat == second_frame.stop - 1) begin
-        second_prev  = second_frame.seq;
-        second_mode  = FR_GAP;
-        second_bound = second_frame.stop;
+        if (frame_crc_ok(second_frame)) begin
+          second_held  = second_frame;
+          second_prev  = second_frame.seq;
+          second_mode  = FR_GAP;
+          second_bound = second_frame.stop;
+        end else begin
+          second_held = null;
+          second_mode = FR_HUNT;
+          second_hunt = second_frame.stop;
+        end
       end
       FR_GAP:
       if (beat == second_bound + 2 * FIELD_BEATS - 1) begin
-        if (candidate(second_bound, 1, second_prev, 0, frame)) begin
+        if (candidate(second_bound, 1, second_prev, 1, frame, 1)) begin
+          second_held  = null;
           second_frame = frame;
           second_mode  = FR_FRAME;
         end else begin
+          second_held = null;
           second_mode = FR_HUNT;
           second_hunt = second_bound;
           second_step(beat);
@@ -551,12 +567,13 @@ class tb_model;
     if (current.prov && !good) begin
       if (second_active && second_mode == FR_FRAME && second_frame.stop - 1 > beat) begin
         tb_fevent adopted = second_frame;
-        adopted.miss_unknown = !has_ref;
-        adopted.miss = has_ref ? int'(8'(adopted.seq - ref_seq - 1)) : 0;
+        adopted_miss(adopted, beat);
         current = adopted;
         in_adopt = 1;
         mode = FR_FRAME;
         track_open_copy(adopted);
+      end else if (second_active && second_mode == FR_GAP && second_held != null) begin
+        adopt_held(second_held, beat);
       end else begin
         go_hunt(beat, current.start + 1);
       end
@@ -569,6 +586,20 @@ class tb_model;
     prev_seq = current.seq;
     mode = FR_GAP;
     bound = current.stop;
+  endfunction
+
+  // The held frame has passed, so its record is due now and LOCKED resumes at its end
+  function void adopt_held(tb_fevent held, int beat);
+    held.adopt = 1;
+    held.crc_ok = 1;
+    adopted_miss(held, beat);
+    track_open_copy(held);
+    events.push_back(held);
+    has_ref = 1;
+    ref_seq = held.seq;
+    prev_seq = held.seq;
+    mode = FR_GAP;
+    bound = held.stop;
   endfunction
 
   // Beats pushed without a cycle, as from the in-system source, take the time of the last one

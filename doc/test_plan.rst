@@ -122,7 +122,8 @@ Interface Specification.
      - ``c_lock_loss``, ``c_header_reject``, ``c_hunt_expired``
    * - Provisional frames and adoption (6.4)
      - ``false_sync_relock``, ``false_sync_every``, ``review_a``,
-       ``campaign``, ``prov_fail_hunt``, ``hunt_adopt``
+       ``campaign``, ``prov_fail_hunt``, ``hunt_adopt``,
+       ``held_adopt``, ``held_adopt_same``, ``held_forged``, ``held_dropped``
      - ``framer``
      - ``c_prov_pass``, ``c_prov_fail_hunt``, ``c_prov_fail_adopt``,
        ``c_hunt_adopt``, ``c_adopt_pass``
@@ -593,6 +594,76 @@ A clear before the frame's fails are compared leaves them to be logged. From
 the ports alone these two cases are told apart only by the step at which the
 clear lands, so ``clear_with_commit`` checks the order of the outcomes over
 the sweep rather than the outcome of each step.
+
+2.4 Held Frames
+---------------
+
+A frame that the second tracker passes while a provisional frame runs is held
+until the provisional verdict (Interface Specification, section 6.4). The
+tests of this section build the false frame from a sync word and a header
+that pass their checks, laid into the payload or CRC field of a tester frame,
+and end it at a chosen beat. Each runs on both builds with seed 1 and a cycle
+watchdog of 100,000.
+
+The table lists the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ``held_adopt``
+     - Twice, on patterns of 40, 5 and 15 packets (frame packet limit 40), a
+       hit sync word drops lock in the first frame, and a header in its
+       payload starts a false frame whose CRC ends one beat after the second
+       frame
+     - The hit frame has no record. The second frame is adopted at the false
+       frame's verdict (ADOPT, MISS 1, no egress frame). The third frame and
+       the next pattern's frames are sent without PROV and have MISS 0. The
+       hit pattern is not captured (CAP 2 on its LAST frame), ADOPTED and
+       LOCK_LOSS read 2, and lock returns within two frame lengths.
+   * - ``held_adopt_same``
+     - As ``held_adopt``, with the false frame's CRC ending in the second
+       frame's last beat
+     - As ``held_adopt``
+   * - ``held_forged``
+     - Frames of one 64-bit packet, both banks with a frame packet limit of
+       1, SEQ_WINDOW 0xB0 and HUNT_LIMIT 7. A FIRST frame of COUNT 0 on bank
+       1 (SEQ 0xA8) comes first, as if forged by noise. The tester's frame
+       SEQ 0xA9 on bank 0 follows, and its last payload beats and CRC field
+       (with the next beat on the 8-bit bus) hold a sync word and a header
+       (FIRST, COUNT 1). Its first 32 payload bits are solved so that its CRC
+       field holds those bits. An empty frame (SEQ 0xAA), a LAST frame (SEQ
+       0xAB) and six two-frame patterns follow.
+     - The forged frame is sent with PROV and MISS 15. SEQ 0xA9 has no
+       record. SEQ 0xAA is adopted with MISS 1 on the 32-bit bus and MISS 15
+       on the 8-bit bus, where the HUNT_LIMIT waiver holds. SEQ 0xAB and
+       every later frame are sent without PROV and with MISS 0. ADOPTED,
+       LOCK_LOSS and HDR_REJECT read 1, six patterns are captured, and lock
+       returns within two frame lengths of the end of the noise.
+   * - ``held_dropped``
+     - Twice, on patterns of 40, 5, 5 and 10 packets, a hit sync word and a
+       false frame as in ``held_adopt``, which ends two beats after the
+       header of the third frame. That header has a bit error.
+     - The first three frames have no record, so the passed second frame is
+       dropped. The fourth frame is taken from HUNT (PROV, MISS 3), nothing
+       is adopted (ADOPTED reads 0), and lock returns within two frame
+       lengths.
+
+Lock returns at the end of the header of the first frame after the error
+that receives a record, or at its verdict when that frame is adopted, which
+for a held frame is the false frame's verdict. The distance is counted from
+the first beat of the hit frame (from the first beat after the noise in
+``held_forged``) and divided by the length of a frame at the frame packet
+limit.
+
+The stimulus of ``held_forged`` follows the trace of the relock proof in
+which noise forges a frame (formal proofs, section 3.7). On the
+32-bit bus the sync word lies in the tester frame's last payload beat and
+the header fills its CRC field, so the empty frame passes in the false
+frame's last beat rather than one beat before it.
 
 3 Cover Points
 ==============

@@ -30,5 +30,6 @@ package sw_tb_pkg;
   `include "tb_guard_tests.svh"
   `include "tb_resp_tests.svh"
   `include "tb_cover_tests.svh"
+  `include "tb_held_tests.svh"
 
 endpackage

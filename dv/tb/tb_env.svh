@@ -43,6 +43,9 @@ class tb_scoreboard;
   bit [31:0] observed_records[$];
   bit [31:0] last_record_header;
   bit record_seen;
+  // Every status header seen, by the source of its egress frame, and every record seen
+  bit [31:0] egress_status[int];
+  bit [31:0] record_history[$];
   tb_record matched[$];
   // Frames whose record a test allows the egress to drop at a full record queue
   bit may_drop[int];
@@ -72,6 +75,8 @@ class tb_scoreboard;
     if (take_field(observed, 0) != SYNC_WORD)
       log.error($sformatf("%s: sync 0x%08h", name, take_field(observed, 0)));
     status = take_field(observed, FIELD_BEATS);
+    if (frame.source >= 0) egress_status[frame.source] = status;
+    if (status[16]) record_history.push_back(status);
     if (status[31:28] != 0) log.error($sformatf("%s: status RSVD 0x%h", name, status[31:28]));
     if (status[27] != expect_item.prov)
       log.error($sformatf("%s: PROV %0b, expected %0b", name, status[27], expect_item.prov));

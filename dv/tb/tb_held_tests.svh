@@ -1,0 +1,440 @@
+// ============================================================================
+// tb_held_tests.svh : frames held during a provisional frame
+// ============================================================================
+
+class tb_held_tests extends tb_cover_tests;
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Dispatch
+  // --------------------------------------------------------------------------
+
+  task automatic run(string name);
+    case (name)
+      "held_adopt": held_adopt(0);
+      "held_adopt_same": held_adopt(1);
+      "held_forged": held_forged();
+      "held_dropped": held_dropped();
+      default: super.run(name);
+    endcase
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Common steps
+  // --------------------------------------------------------------------------
+
+  function int frame_length(tb_bank bank);
+    return 3 * FIELD_BEATS + (bank.limit * bank.packet_width + W - 1) / W;
+  endfunction
+
+  // Records seen at the egress with this RSEQ
+  function int seen_records(bit [7:0] seq, output bit [31:0] status);
+    int hits = 0;
+    status = 0;
+    foreach (env.board.record_history[i])
+    if (env.board.record_history[i][15:8] == seq) begin
+      status = env.board.record_history[i];
+      hits++;
+    end
+    return hits;
+  endfunction
+
+  function void expect_no_record(tb_frame frame, string what);
+    bit [31:0] status;
+    if (seen_records(frame.seq, status) != 0)
+      log.error($sformatf("%s: frame SEQ %0d got a record (%s)", what, frame.seq,
+                          env.board.decode_record(status)));
+    if (env.board.egress_status.exists(frame.id))
+      log.error($sformatf("%s: frame SEQ %0d got an egress frame", what, frame.seq));
+  endfunction
+
+  function void expect_adopted(tb_frame frame, int miss, int capture, string what);
+    bit [31:0] status;
+    int hits = seen_records(frame.seq, status);
+    if (hits != 1 || !status[20] || status[17] || status[24:21] != miss || status[26:25] != capture)
+      log.error($sformatf("%s: frame SEQ %0d has %0d records (%s), expected one with ADOPT MISS %0d CAP %0d",
+                          what, frame.seq, hits, env.board.decode_record(status), miss, capture));
+    if (env.board.egress_status.exists(frame.id))
+      log.error($sformatf("%s: adopted frame SEQ %0d got an egress frame", what, frame.seq));
+  endfunction
+
+  // A delivered frame: its own egress frame with the PROV flag given, and one record
+  function void expect_delivered(tb_frame frame, bit prov, int miss, string what);
+    bit [31:0] status;
+    int hits = seen_records(frame.seq, status);
+    if (hits != 1 || status[20] || status[17] || status[24:21] != miss)
+      log.error($sformatf("%s: frame SEQ %0d has %0d records (%s), expected one with MISS %0d",
+                          what, frame.seq, hits, env.board.decode_record(status), miss));
+    if (!env.board.egress_status.exists(frame.id))
+      log.error($sformatf("%s: frame SEQ %0d has no egress frame", what, frame.seq));
+    else if (env.board.egress_status[frame.id][27] != prov ||
+             env.board.egress_status[frame.id][7:0] != frame.seq)
+      log.error($sformatf("%s: frame SEQ %0d sent with status 0x%08h, expected PROV %0b", what,
+                          frame.seq, env.board.egress_status[frame.id], prov));
+  endfunction
+
+  function void expect_capture_outcome(tb_frame frame, int capture, string what);
+    bit [31:0] status;
+    if (seen_records(frame.seq, status) == 1 && status[26:25] != capture)
+      log.error($sformatf("%s: frame SEQ %0d reports CAP %0d, expected %0d", what, frame.seq,
+                          status[26:25], capture));
+  endfunction
+
+  // Lock returns at the header of the first frame after the error that gets a record, or
+  // at its verdict when it was adopted. A held frame is adopted at the false frame's verdict.
+  function real lock_distance(longint error_cycle, tb_frame after[$], longint false_end,
+                              int length, string what);
+    foreach (after[i]) begin
+      bit [31:0] status;
+      longint lock;
+      if (seen_records(after[i].seq, status) == 0) continue;
+      if (status[20]) begin
+        lock = env.driver.last_cycle[after[i].id];
+        if (false_end > lock) lock = false_end;
+      end else lock = env.driver.first_cycle[after[i].id] + 2 * FIELD_BEATS - 1;
+      return real'(lock - error_cycle + 1) / real'(length);
+    end
+    log.error($sformatf("%s: no frame after the error got a record", what));
+    return 99.0;
+  endfunction
+
+  // Driver cycle of a beat, from the stream of one frame and the frames behind it
+  function longint beat_cycle(tb_frame frames[$], int first, int offset);
+    int index = first;
+    while (index < frames.size() && offset >= frames[index].beats.size()) begin
+      offset -= frames[index].beats.size();
+      index++;
+    end
+    if (index >= frames.size() || !env.driver.first_cycle.exists(frames[index].id)) begin
+      log.error("beat beyond the frames sent");
+      return 0;
+    end
+    return env.driver.first_cycle[frames[index].id] + offset;
+  endfunction
+
+  // The failing provisional frames that the stimulus was built to start, one per COUNT given
+  function void expect_false_frames(int counts[$], string what);
+    int found[int];
+    int expected[int];
+    bit differ = 0;
+    foreach (counts[i]) expected[counts[i]]++;
+    foreach (env.model.events[i]) begin
+      tb_fevent frame = env.model.events[i];
+      if (frame.source < 0 && frame.prov && !frame.crc_ok) found[frame.count]++;
+    end
+    foreach (expected[count]) if (!found.exists(count) || found[count] != expected[count]) differ = 1;
+    foreach (found[count]) if (!expected.exists(count)) differ = 1;
+    if (differ)
+      log.error($sformatf("%s: failing provisional frames of COUNT %p in the model, expected %p",
+                          what, found, expected));
+  endfunction
+
+  task automatic check_counter(counter_e index, int expected, string what);
+    bit [31:0] value;
+    env.apb.read(REG_COUNTERS + 20'(4 * index), value);
+    if (value != expected)
+      log.error($sformatf("%s: %s is %0d, expected %0d", what, env.counter_name(index), value,
+                          expected));
+  endtask
+
+  // Patterns of one frame at the limit and shorter frames behind it
+  function void split_patterns(int patterns, int counts[$], ref tb_frame all[$]);
+    for (int p = 0; p < patterns; p++) begin
+      tb_frame frames[$];
+      tb_pattern item = env.gen.make(0, env.shadow[0]);
+      env.gen.split(item, counts, frames);
+      foreach (frames[i]) all.push_back(frames[i]);
+    end
+  endfunction
+
+  // Payload beat and COUNT of a header planted in the host so that the false frame ends
+  // at the given beat, counted from the host's sync word
+  function bit place_false_frame(tb_frame host, tb_bank bank, int stop, output int position,
+                                 output int count);
+    count = -1;
+    for (position = 12; position * W + 64 <= host.payload.size(); position++) begin
+      int target = stop - 5 * FIELD_BEATS - position;
+      for (int c = 1; c <= bank.limit; c++)
+      if ((c * bank.packet_width + W - 1) / W == target) begin
+        count = c;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // 1 Held frame adopted at the provisional verdict
+  // --------------------------------------------------------------------------
+
+  // Twice, a hit sync word drops lock and a header planted in the hit frame's payload
+  // starts a false frame that passes over the next frame. The false frame's CRC ends one
+  // beat after that frame, or in its last beat when same is set.
+  task automatic held_adopt(bit same);
+    bit compare_list[$] = '{0, 0, 0};
+    int counts[$] = '{40, 5, 15};
+    tb_bank bank = make_bank(sample_nodes, sample_chains, compare_list, 0, 60, 40);
+    int lost[$] = '{3, 9};
+    tb_frame all[$];
+    int false_count[$];
+    string what = same ? "held frame adopted in the same beat" : "held frame adopted";
+    power_up();
+    env.model.check_truth = 1;
+    setup(bank, 60, 20);
+    split_patterns(14, counts, all);
+
+    foreach (lost[i]) begin
+      tb_frame host = all[3*lost[i]];
+      tb_frame next = all[3*lost[i]+1];
+      int stop = host.beats.size() + next.beats.size() + (same ? 0 : 1);
+      int position;
+      int count;
+      if (!place_false_frame(host, bank, stop, position, count)) begin
+        log.error($sformatf("%s: no COUNT ends the false frame in place", what));
+        false_count.push_back(-1);
+      end else begin
+        plant(host, position, make_header(0, 0, 0, host.seq, count));
+        false_count.push_back(count);
+      end
+    end
+    env.queue_frames(all);
+    foreach (lost[i]) env.stream.burst(sync_bit(all[3*lost[i]].id) + 4, 9, rng);
+    finish_traffic();
+
+    expect_false_frames(false_count, what);
+    foreach (lost[i]) begin
+      int base = 3 * lost[i];
+      tb_frame after[$];
+      string step = $sformatf("%s, frame SEQ %0d", what, all[base].seq);
+      longint false_end;
+      real distance;
+      expect_no_record(all[base], step);
+      expect_adopted(all[base+1], 1, 0, step);
+      for (int f = base + 2; f < base + 6; f++) expect_delivered(all[f], 0, 0, step);
+      expect_capture_outcome(all[base+2], SW_CAP_SUPPRESSED, step);
+      if (env.model.captures_of_pattern.exists(all[base].pattern_id))
+        log.error($sformatf("%s: the hit pattern was captured", step));
+      for (int f = base + 1; f < base + 6; f++) after.push_back(all[f]);
+      false_end = beat_cycle(all, base, all[base].beats.size() + all[base+1].beats.size() -
+                             (same ? 1 : 0));
+      distance = lock_distance(env.driver.first_cycle[all[base].id], after, false_end,
+                               frame_length(bank), step);
+      $display("RELOCK: %s, %.2f frame lengths", step, distance);
+      if (distance > 2.0) log.error($sformatf("%s: lock after %.2f frame lengths", step, distance));
+    end
+    check_counter(CNT_ADOPTED, lost.size(), what);
+    check_counter(CNT_LOCK_LOSS, lost.size(), what);
+    expect_captures(14 - lost.size(), what);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 2 Frame forged in noise on the other bank
+  // --------------------------------------------------------------------------
+
+  // Payload bits that make a frame's CRC field hold the given bits. The CRC is affine in the
+  // payload, so the first 32 payload bits are solved over GF(2) from 32 unit responses.
+  function bit solve_crc(tb_frame frame, bit [31:0] target);
+    bit [31:0] base;
+    bit [31:0] column[32];
+    bit [31:0] rows[32];
+    bit [31:0] right;
+    bit [31:0] solution = 0;
+    for (int i = 0; i < 32; i++) frame.payload[i] = 0;
+    frame.build();
+    base = frame.crc;
+    for (int i = 0; i < 32; i++) begin
+      frame.payload[i] = 1;
+      frame.build();
+      column[i] = frame.crc ^ base;
+      frame.payload[i] = 0;
+    end
+
+    // Row r of the system: bit r of every column, against bit r of the target
+    right = target ^ base;
+    for (int r = 0; r < 32; r++) for (int i = 0; i < 32; i++) rows[r][i] = column[i][r];
+    for (int i = 0; i < 32; i++) begin
+      int pivot = -1;
+      for (int r = i; r < 32; r++) if (rows[r][i]) begin
+        pivot = r;
+        break;
+      end
+      if (pivot < 0) return 0;
+      if (pivot != i) begin
+        bit [31:0] row = rows[pivot];
+        bit value = right[pivot];
+        rows[pivot] = rows[i];
+        rows[i] = row;
+        right[pivot] = right[i];
+        right[i] = value;
+      end
+      for (int r = 0; r < 32; r++)
+      if (r != i && rows[r][i]) begin
+        rows[r] ^= rows[i];
+        right[r] ^= right[i];
+      end
+    end
+    solution = right;
+    for (int i = 0; i < 32; i++) frame.payload[i] = solution[i];
+    frame.build();
+    return frame.crc == target;
+  endfunction
+
+  // Frames of one 64-bit packet. Noise forges a FIRST frame on bank 1 that the framer locks
+  // on. The tester's next frame, on bank 0, is refused, and a sync word and header (FIRST,
+  // COUNT 1) laid over its payload end and CRC field start a false frame of one packet. The
+  // tester's empty frame behind it passes one beat (8-bit bus) or no beat (32-bit bus) ahead
+  // of the false frame's verdict.
+  task automatic held_forged();
+    bit compare_list[$] = '{0, 0, 0};
+    tb_bank bank = make_bank(sample_nodes, sample_chains, compare_list, 64, 2, 1);
+    tb_frame noise[$];
+    tb_frame tester[$];
+    tb_frame forged;
+    tb_frame refused;
+    tb_frame empty;
+    tb_frame resumed;
+    bit [31:0] header = make_header(0, 0, 1, 8'hDB, 1);
+    bit [63:0] false_bits = {header, SYNC_WORD};
+    int sync_beat = (W == 8) ? 13 : 3;
+    int tail_bits;
+    string what = "frame forged in noise";
+    // On the 8-bit bus the hunt has run past HUNT_LIMIT when the false header passes, and
+    // the waiver still holds at the adoption
+    int forged_miss = (W == 8) ? 15 : 1;
+    longint false_end;
+    real distance;
+    tb_frame after[$];
+    power_up();
+    env.model.check_truth = 1;
+    set_lengths(bank, 2);
+    write_lengths(bank);
+    env.program_bank(0, bank);
+    env.program_bank(1, bank);
+    env.apb.write(REG_SEQ_WINDOW, 32'hB0);
+    env.model.seq_window = 'hB0;
+    env.apb.write(REG_HUNT_LIMIT, 7);
+    env.model.hunt_limit = 7;
+
+    // Forged frame and the tester's three frames
+    env.gen.next_seq = 8'hA8;
+    forged = env.gen.empty_frame(1, env.shadow[1], 1);
+    refused = orphan_frame(0, 1);
+    empty = env.gen.empty_frame(0, env.shadow[0]);
+    resumed = orphan_frame(0, 1);
+    resumed.last = 1;
+    resumed.build();
+
+    // False sync from beat sync_beat of the refused frame. Its bits past the CRC field are
+    // the first beat of the empty frame's sync word, which the header must match.
+    tail_bits = (sync_beat * W + 64) - refused.beats.size() * W;
+    if (tail_bits < 0 || false_bits[63-:8] != SYNC_WORD[7:0] && tail_bits > 0)
+      log.error($sformatf("%s: the false header does not fit the tester's stream", what));
+    for (int b = sync_beat * W - 2 * 32; b < 64; b++)
+    refused.payload[b] = false_bits[b-(sync_beat*W-2*32)];
+    if (!solve_crc(refused, 32'(false_bits >> (64 - 32 - tail_bits))))
+      log.error($sformatf("%s: no payload gives the CRC field", what));
+
+    noise.push_back(forged);
+    tester = '{refused, empty, resumed};
+    env.queue_frames(noise);
+    env.queue_frames(tester);
+    for (int p = 0; p < 6; p++) begin
+      tb_frame frames[$];
+      int counts[$] = '{1, 1};
+      tb_pattern item = env.gen.make(0, env.shadow[0]);
+      env.gen.split(item, counts, frames);
+      env.queue_frames(frames);
+      foreach (frames[i]) tester.push_back(frames[i]);
+    end
+    finish_traffic();
+
+    // Records and egress frames of the trace
+    expect_false_frames('{1}, what);
+    expect_delivered(forged, 1, 15, what);
+    expect_no_record(refused, what);
+    expect_adopted(empty, forged_miss, 0, what);
+    expect_delivered(resumed, 0, 0, what);
+    expect_capture_outcome(resumed, SW_CAP_SUPPRESSED, what);
+    for (int f = 3; f < tester.size(); f++) expect_delivered(tester[f], 0, 0, what);
+    check_counter(CNT_ADOPTED, 1, what);
+    check_counter(CNT_LOCK_LOSS, 1, what);
+    check_counter(CNT_HDR_REJECT, 1, what);
+    expect_captures(6, what);
+
+    // Lock from the end of the noise
+    for (int f = 0; f < tester.size(); f++) after.push_back(tester[f]);
+    false_end = beat_cycle(tester, 0, sync_beat + frame_length(bank) - 1);
+    distance = lock_distance(env.driver.first_cycle[refused.id], after, false_end,
+                             frame_length(bank), what);
+    $display("RELOCK: %s, %.2f frame lengths", what, distance);
+    if (distance > 2.0) log.error($sformatf("%s: lock after %.2f frame lengths", what, distance));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 3 Held frame dropped by a failing candidate
+  // --------------------------------------------------------------------------
+
+  // As held_adopt, but the false frame ends two beats after the header of the frame behind
+  // the passed one, and that header is corrupted, so the second tracker hunts with no frame
+  // held when the false frame fails.
+  task automatic held_dropped();
+    bit compare_list[$] = '{0, 0, 0};
+    int counts[$] = '{40, 5, 5, 10};
+    tb_bank bank = make_bank(sample_nodes, sample_chains, compare_list, 0, 60, 40);
+    int lost[$] = '{2, 6};
+    tb_frame all[$];
+    int false_count[$];
+    string what = "held frame dropped";
+    power_up();
+    env.model.check_truth = 1;
+    setup(bank, 60, 20);
+    split_patterns(10, counts, all);
+
+    foreach (lost[i]) begin
+      tb_frame host = all[4*lost[i]];
+      int stop = host.beats.size() + all[4*lost[i]+1].beats.size() + 2 * FIELD_BEATS + 2;
+      int position;
+      int count;
+      if (!place_false_frame(host, bank, stop, position, count)) begin
+        log.error($sformatf("%s: no COUNT ends the false frame in place", what));
+        false_count.push_back(-1);
+      end else begin
+        plant(host, position, make_header(0, 0, 0, host.seq, count));
+        false_count.push_back(count);
+      end
+    end
+    env.queue_frames(all);
+    foreach (lost[i]) begin
+      tb_frame rejected = all[4*lost[i]+2];
+      env.stream.burst(sync_bit(all[4*lost[i]].id) + 4, 9, rng);
+      env.stream.flip(env.stream.bit_of_frame(rejected.id, 32 + 20 + rng.range(0, 7)));
+    end
+    finish_traffic();
+
+    expect_false_frames(false_count, what);
+    foreach (lost[i]) begin
+      int base = 4 * lost[i];
+      tb_frame after[$];
+      real distance;
+      expect_no_record(all[base], what);
+      expect_no_record(all[base+1], what);
+      expect_no_record(all[base+2], what);
+      expect_delivered(all[base+3], 1, 3, what);
+      expect_capture_outcome(all[base+3], SW_CAP_SUPPRESSED, what);
+      expect_delivered(all[base+4], 0, 0, what);
+      if (env.model.captures_of_pattern.exists(all[base].pattern_id))
+        log.error($sformatf("%s: the hit pattern was captured", what));
+      for (int f = base + 1; f < base + 8; f++) after.push_back(all[f]);
+      distance = lock_distance(env.driver.first_cycle[all[base].id], after, 0,
+                               frame_length(bank), what);
+      $display("RELOCK: %s, %.2f frame lengths", what, distance);
+      if (distance > 2.0) log.error($sformatf("%s: lock after %.2f frame lengths", what, distance));
+    end
+    check_counter(CNT_ADOPTED, 0, what);
+    check_counter(CNT_LOCK_LOSS, lost.size(), what);
+    expect_captures(10 - lost.size(), what);
+  endtask
+endclass

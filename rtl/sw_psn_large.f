@@ -8,6 +8,7 @@ rtl/common/sw_ram_1r1w.sv
 rtl/common/sw_ram_sp.sv
 rtl/common/sw_fifo.sv
 rtl/common/sw_ram_fifo.sv
+rtl/common/sw_pair_queue.sv
 rtl/common/sw_tree_fanout.sv
 rtl/common/sw_tree_merge.sv
 rtl/framer/sw_crc32c.sv
@@ -15,7 +16,6 @@ rtl/framer/sw_delin.sv
 rtl/framer/sw_framer.sv
 rtl/sched/sw_slot_sched.sv
 rtl/sched/sw_seq_ingest.sv
-rtl/sched/sw_seq_queue.sv
 rtl/sched/sw_seq_unload.sv
 rtl/sched/sw_seq_issue.sv
 rtl/sched/sw_shift_seq.sv

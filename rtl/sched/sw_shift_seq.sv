@@ -191,7 +191,7 @@ module sw_shift_seq #(
   logic         [1:0] unload_valid;
   logic         [1:0] unload_pop;
 
-  sw_seq_queue #(
+  sw_pair_queue #(
       .T    (beat_item_t),
       .DEPTH(BEAT_DEPTH),
       .BANKS(2)
@@ -206,7 +206,7 @@ module sw_shift_seq #(
       .pop       (beat_pop)
   );
 
-  sw_seq_queue #(
+  sw_pair_queue #(
       .T    (ctrl_item_t),
       .DEPTH(CTRL_DEPTH),
       .BANKS(1)
@@ -223,7 +223,7 @@ module sw_shift_seq #(
 
   assign ctrl_hold = !ctrl_valid[0] && (ctrl_push_q || ctrl_count != '0);
 
-  sw_seq_queue #(
+  sw_pair_queue #(
       .T    (unload_item_t),
       .DEPTH(UNLOAD_DEPTH),
       .BANKS(2)

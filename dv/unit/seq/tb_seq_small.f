@@ -2,8 +2,8 @@
 rtl/sw_pkg.sv
 rtl/build/small/sw_build_pkg.sv
 rtl/common/sw_ram_1r1w.sv
+rtl/common/sw_pair_queue.sv
 rtl/sched/sw_seq_ingest.sv
-rtl/sched/sw_seq_queue.sv
 rtl/sched/sw_seq_unload.sv
 rtl/sched/sw_seq_issue.sv
 rtl/sched/sw_shift_seq.sv

@@ -1,8 +1,8 @@
 // ============================================================================
-// sw_seq_queue.sv : show-ahead sequencer queue on RAM banks
+// sw_pair_queue.sv : show-ahead queue with two heads on RAM banks
 // ============================================================================
 
-module sw_seq_queue #(
+module sw_pair_queue #(
     parameter type T = logic,
     parameter int unsigned DEPTH = 64,
     parameter int unsigned BANKS = 2,
@@ -29,7 +29,7 @@ module sw_seq_queue #(
   localparam int unsigned FILL_W = CAP_W + 1;
 
   if ((DEPTH & (DEPTH - 1)) != 0 || !(BANKS == 1 || BANKS == 2)) begin : g_bad_shape
-    $error("sw_seq_queue: DEPTH must be a power of two and BANKS one or two");
+    $error("sw_pair_queue: DEPTH must be a power of two and BANKS one or two");
   end
 
   // --------------------------------------------------------------------------

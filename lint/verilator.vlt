@@ -62,8 +62,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'in'[*"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_framer.sv" -match "*'trk_idle'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'record_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'frame_full'"
-lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'replay_full'"
-lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'replay_empty'"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'replay_valid'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'out_full'"
 
 // The window entries' valid bits and banks exist for the checks that an

@@ -4,5 +4,6 @@ rtl/build/large/sw_build_pkg.sv
 rtl/common/sw_ram_1r1w.sv
 rtl/common/sw_fifo.sv
 rtl/common/sw_ram_fifo.sv
+rtl/common/sw_pair_queue.sv
 rtl/framer/sw_crc32c.sv
 rtl/egress/sw_egress.sv

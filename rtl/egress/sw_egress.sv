@@ -30,7 +30,7 @@ module sw_egress #(
   localparam int unsigned FIELD_BEATS = 32 / W;
   localparam int unsigned FIELD_W = (FIELD_BEATS > 1) ? $clog2(FIELD_BEATS) : 1;
   localparam int unsigned REPLY_LAT = sw_reply_lat(CFG.tree_levels);
-  localparam int unsigned REPLAY_DEPTH = CFG.egress_depth / 2;
+  localparam int unsigned REPLAY_DEPTH = CFG.egress_depth;
   localparam int unsigned OUT_DEPTH = CFG.out_depth / 2;
   localparam int unsigned FRAMES_W = $clog2(CFG.frame_depth + 1);
 
@@ -95,40 +95,18 @@ module sw_egress #(
   );
 
   // --------------------------------------------------------------------------
-  // Replay queue, even and odd banks
+  // Replay queue
   // --------------------------------------------------------------------------
 
-  logic           replay_wr_bank;
-  logic           replay_rd_bank;
-  logic     [1:0] replay_push;
-  logic     [1:0] replay_pop;
-  logic     [1:0] replay_full;
-  logic     [1:0] replay_empty;
-  beat_t    [1:0] replay_head;
-  logic     [1:0][$clog2(REPLAY_DEPTH + 1)-1:0] replay_count;
-  beat_t          replay_in;
+  logic                                 replay_push;
+  beat_t                                replay_in;
+  beat_t [                         1:0] replay_head;
+  logic  [                         1:0] replay_valid;
+  logic  [$clog2(REPLAY_DEPTH + 1)-1:0] replay_count;
 
+  assign replay_push    = in.beat && (in.kind == SW_KIND_PAYLOAD);
   assign replay_in.last = in.last_payload;
   assign replay_in.data = in.data;
-
-  for (genvar b = 0; b < 2; b++) begin : g_replay
-    assign replay_push[b] = in.beat && (in.kind == SW_KIND_PAYLOAD) && (replay_wr_bank == 1'(b));
-
-    sw_ram_fifo #(
-        .WIDTH($bits(beat_t)),
-        .DEPTH(REPLAY_DEPTH)
-    ) u_replay (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .push     (replay_push[b]),
-        .push_data(replay_in),
-        .full     (replay_full[b]),
-        .pop      (replay_pop[b]),
-        .pop_data (replay_head[b]),
-        .empty    (replay_empty[b]),
-        .count    (replay_count[b])
-    );
-  end
 
   // --------------------------------------------------------------------------
   // Unload count delay and merge
@@ -151,26 +129,31 @@ module sw_egress #(
     end
   end
 
-  assign take           = count_delay[REPLY_LAT];
-  assign ingress_first  = replay_head[replay_rd_bank];
-  assign ingress_second = replay_head[!replay_rd_bank];
+  assign take = count_delay[REPLY_LAT];
 
-  always_comb begin
-    replay_pop = '0;
-    if (take != 2'd0) replay_pop[replay_rd_bank] = 1'b1;
-    if (take == 2'd2) replay_pop[!replay_rd_bank] = 1'b1;
-  end
+  sw_pair_queue #(
+      .T    (beat_t),
+      .DEPTH(REPLAY_DEPTH),
+      .BANKS(2)
+  ) u_replay (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (replay_push),
+      .push_data (replay_in),
+      .count     (replay_count),
+      .head      (replay_head),
+      .head_valid(replay_valid),
+      .pop       (take)
+  );
+
+  assign ingress_first  = replay_head[0];
+  assign ingress_second = replay_head[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      replay_wr_bank <= 1'b0;
-      replay_rd_bank <= 1'b0;
       finished_count <= '0;
       finished       <= '0;
     end else begin
-      if (in.beat && in.kind == SW_KIND_PAYLOAD) replay_wr_bank <= !replay_wr_bank;
-      if (take[0]) replay_rd_bank <= !replay_rd_bank;
-
       finished_count         <= take;
       finished[0].last       <= ingress_first.last;
       finished[0].data       <= (reply.data[W-1:0] & reply.own[W-1:0]) |
@@ -478,13 +461,11 @@ module sw_egress #(
   assert property (@(posedge clk) disable iff (!rst_n) in.beat && in.sof |-> !frame_full);
   a_replay_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in.beat && in.kind == SW_KIND_PAYLOAD |-> !replay_full[replay_wr_bank]);
+      replay_push |-> replay_count < ($clog2(REPLAY_DEPTH + 1))'(REPLAY_DEPTH));
   a_replay_ready_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      take != 2'd0 |-> !replay_empty[replay_rd_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n) take != 2'd0 |-> replay_valid[0]);
   a_replay_ready_second :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      take == 2'd2 |-> !replay_empty[!replay_rd_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n) take == 2'd2 |-> replay_valid[1]);
   a_count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) unload.count != 2'd3);
   a_no_reply_untaken :
@@ -498,9 +479,6 @@ module sw_egress #(
   a_output_odd_room :
   assert property (@(posedge clk) disable iff (!rst_n) out_push[1] |-> !out_full[1]);
   // Even and odd banks never differ by more than one entry
-  a_replay_balanced :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      replay_count[0] - replay_count[1] <= 1 || replay_count[1] - replay_count[0] <= 1);
   a_output_balanced :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_count[0] - out_count[1] <= 1 || out_count[1] - out_count[0] <= 1);

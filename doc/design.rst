@@ -39,7 +39,7 @@ The table lists the units and their modules.
      - ``sw_framer``, ``sw_delin``, ``sw_crc32c``
    * - Slot scheduler and sequencer
      - ``sw_slot_sched``, ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``,
-       ``sw_seq_unload``, ``sw_seq_queue``
+       ``sw_seq_unload``
    * - Scan node
      - ``sw_node``, ``sw_node_cmp``, ``sw_node_regs``, ``sw_node_resp``
    * - Egress
@@ -63,7 +63,7 @@ The table lists the units and their modules.
      - ``sw_psn``, ``sw_tree_fanout``, ``sw_tree_merge``
    * - Wrappers
      - ``sw_sync``, ``sw_rst_sync``, ``sw_ram_1r1w``, ``sw_ram_sp``,
-       ``sw_ram_fifo``, ``sw_clk_gate``, ``sw_fifo``
+       ``sw_ram_fifo``, ``sw_pair_queue``, ``sw_clk_gate``, ``sw_fifo``
 
 Every unit takes ``CFG`` and the structs it carries as type parameters. The
 build-dependent structs are defined in ``sw_types.svh`` and selected by the
@@ -155,16 +155,18 @@ payload length is known before the first payload beat leaves it.
 The sequencer's ingest side delays the stream by four cycles so that a
 frame's end item is written together with its verdict. It passes every beat
 of a delivered frame to the egress as ``ebeat_t`` and writes three queues in
-stream order. The table lists the queues. Each sits behind the RAM wrapper,
-and a queue that is read twice in one cycle is split into an even and an odd
-bank by entry index. Each queue shows its two oldest entries from a head
-buffer of registers (eight entries, four for the control queue), so the issue
-logic starts from flops. An item written to an empty queue is at the head in
-the next cycle. An item written to the RAM is read no earlier than two cycles
-after its write, because a write that meets a read of its macro bank lands
-one cycle late. Control items pass one register before the control queue,
-because the end rules are too deep to reach its storage in the same cycle,
-and no beat is issued while a control item is on its way to the head.
+stream order. The table lists the queues. Each is a show-ahead queue with
+two heads (``sw_pair_queue``) on the RAM wrapper, which takes one item and
+gives up to two per cycle. A queue that is read twice in one cycle is split
+into an even and an odd bank by entry index. Each queue shows its two oldest
+entries from a head buffer of registers (eight entries, four for the control
+queue), so the issue logic starts from flops. An item written to an empty
+queue is at the head in the next cycle. An item written to the RAM is read
+no earlier than two cycles after its write, because a write that meets a
+read of its macro bank lands one cycle late. Control items pass one register
+before the control queue, because the end rules are too deep to reach its
+storage in the same cycle, and no beat is issued while a control item is on
+its way to the head.
 
 .. list-table::
    :header-rows: 1
@@ -396,8 +398,7 @@ replies of all nodes, two beats wide.
 3.7 Egress
 ----------
 
-The egress holds four queues, all behind the RAM wrapper. The table lists
-them.
+The egress holds four queues. The table lists them.
 
 .. list-table::
    :header-rows: 1
@@ -423,10 +424,19 @@ them.
      - Up to two finished beats per cycle
      - One per cycle by the send side
 
-Each queue is a show-ahead FIFO on the RAM wrapper (``sw_ram_fifo``) with
-three registered entries ahead of the array. An entry written while the array
-holds nothing goes straight to those registers, so a finished beat can leave
-in the cycle after it is written.
+The replay queue is a ``sw_pair_queue`` of two banks, as the sequencer's
+stimulus and unload queues (section 3.2), and shows the merge its two oldest
+entries. The frame and output queues are show-ahead FIFOs on the RAM wrapper
+(``sw_ram_fifo``) with three registered entries ahead of the array. An entry
+written while the array holds nothing goes straight to those registers, so a
+finished beat can leave in the cycle after it is written. The record queue is
+a flop FIFO (``sw_fifo``).
+
+A replay entry written to the RAM can be taken four cycles after its write
+when the head buffer has room, and the buffer refills at two entries
+per cycle, as fast as the merge takes them. The merge takes a beat at least
+L_R + 1 cycles after the beat arrived, so it finds the beat at a head. The
+egress asserts this for both heads.
 
 The sequencer gives the number of unload beats of each command on
 ``eunload_t.count`` in the cycle the command leaves its register. The egress

@@ -42,7 +42,6 @@ module sw_pair_queue #(
   logic              ram_fresh;
   logic [       1:0] fetch_n;
   logic [       1:0] fetch_now;
-  logic              fetch_bank;
   logic [FILL_W-1:0] fill;
   logic [ CAP_W-1:0] buf_head;
   logic [ CAP_W-1:0] buf_tail;
@@ -68,21 +67,19 @@ module sw_pair_queue #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_pos     <= '0;
-      fetch_pos  <= '0;
-      ram_ready  <= '0;
-      ram_fresh  <= 1'b0;
-      fetch_n    <= '0;
-      fetch_bank <= 1'b0;
-      count      <= '0;
+      wr_pos    <= '0;
+      fetch_pos <= '0;
+      ram_ready <= '0;
+      ram_fresh <= 1'b0;
+      fetch_n   <= '0;
+      count     <= '0;
     end else begin
-      wr_pos     <= wr_pos + POS_W'(push);
-      fetch_pos  <= fetch_pos + POS_W'(fetch_now) + POS_W'(bypass);
-      ram_ready  <= ram_ready + POS_W'(ram_fresh) - POS_W'(fetch_now);
-      ram_fresh  <= ram_write;
-      fetch_n    <= fetch_now;
-      fetch_bank <= (BANKS == 2) ? fetch_pos[0] : 1'b0;
-      count      <= count + COUNT_W'(push) - COUNT_W'(pop);
+      wr_pos    <= wr_pos + POS_W'(push);
+      fetch_pos <= fetch_pos + POS_W'(fetch_now) + POS_W'(bypass);
+      ram_ready <= ram_ready + POS_W'(ram_fresh) - POS_W'(fetch_now);
+      ram_fresh <= ram_write;
+      fetch_n   <= fetch_now;
+      count     <= count + COUNT_W'(push) - COUNT_W'(pop);
     end
   end
 
@@ -130,11 +127,6 @@ module sw_pair_queue #(
   // --------------------------------------------------------------------------
 
   T [CAP-1:0] entry;
-  T           arrive_first;
-  T           arrive_second;
-
-  assign arrive_first  = rd_data[(BANKS==2)?fetch_bank : 1'b0];
-  assign arrive_second = rd_data[(BANKS==2)?!fetch_bank : 1'b0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,10 +140,23 @@ module sw_pair_queue #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (bypass) entry[buf_tail] <= push_data;
-    if (arrive != '0) entry[buf_tail] <= arrive_first;
-    if (arrive == 2'd2) entry[buf_tail+1'b1] <= arrive_second;
+  // Entries enter the buffer in position order and the buffer size is even,
+  // so each place holds entries of one bank and loads from that bank or from
+  // the bypass alone.
+  for (genvar i = 0; i < CAP; i++) begin : g_entry
+    localparam int unsigned BANK = (BANKS == 2) ? i % 2 : 0;
+
+    logic from_ram;
+    logic from_push;
+
+    assign from_ram  = ((arrive != '0) && (buf_tail == CAP_W'(i))) ||
+                       ((arrive == 2'd2) && (buf_tail + 1'b1 == CAP_W'(i)));
+    assign from_push = bypass && (buf_tail == CAP_W'(i));
+
+    always_ff @(posedge clk) begin
+      if (from_ram) entry[i] <= rd_data[BANK];
+      else if (from_push) entry[i] <= push_data;
+    end
   end
 
   assign head[0]       = entry[buf_head];
@@ -178,6 +183,19 @@ module sw_pair_queue #(
   a_count_total :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(count) == 32'(ram_ready) + 32'(ram_fresh) + 32'(fetch_n) + 32'(fill));
+
+  // Each fetch lands at a place of its first bank's parity
+  if (BANKS == 2) begin : g_parity_check
+    logic fetch_bank;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) fetch_bank <= 1'b0;
+      else fetch_bank <= fetch_pos[0];
+    end
+
+    a_place_parity :
+    assert property (@(posedge clk) disable iff (!rst_n) arrive != '0 |-> buf_tail[0] == fetch_bank);
+  end
 `endif
 
 endmodule

@@ -34,7 +34,7 @@ for each build unless the table says otherwise.
    * - ``seq``
      - ``tb_seq``
      - ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``, ``sw_seq_unload``,
-       ``sw_seq_queue``
+       ``sw_pair_queue``
    * - ``sched``
      - ``tb_sched``
      - ``sw_slot_sched``, with a model of the nodes' chain length check

@@ -91,6 +91,10 @@ The test command, which CI runs, is:
 make lint test elab coverage formal mutants
 ```
 
+`.ci/run` calls these six targets one after another, each as `make -k
+<target>`, goes on past a failing one and prints the wall time and exit code
+of each. It fails when any of them fails.
+
 Every target writes below `build/` (set `BUILD=dir` to move it). The tools
 behind each step, and their versions, are listed in `tools/README.rst`.
 

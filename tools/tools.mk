@@ -16,10 +16,18 @@ TOOL_VERSIONS := \
 # Simulator
 # ----------------------------------------------------------------------------
 
+# Threads of one run. The lists run one simulator per job and core, where
+# poppy's default of several threads a run costs more CPU time. Empty leaves
+# poppy's default, for targets that run a single test.
+SIM_THREADS ?= 1
+
 # $(call sim_run,FILE_LISTS,TOP,SEED,RANDOM_MODULES,PLUSARGS)
 # Assertions are on by default. Every instance of RANDOM_MODULES starts from
 # two-state values drawn from SEED, the rest of the bench stays four-state.
+# The compile cache (--cache) and batch mode are not used, because neither
+# takes --two-state.
 sim_run = poppy sim $(addprefix -f ,$(1)) --top $(2) --seed $(3) \
+  $(if $(SIM_THREADS),--threads $(SIM_THREADS) --build-threads $(SIM_THREADS)) \
   --two-state=random:$(3) $(addprefix --two-state-module ,$(4)) $(5)
 
 # $(call gate_sim_run,FILE_LISTS,TOP,SEED,PLUSARGS)
@@ -61,4 +69,6 @@ synth_run = gatesyn --run-record $(5) tools/synth.tcl \
 
 # Templates filled in by dv/mutants/run.py for each mutant's copy of the tree
 MUTANT_ELAB := poppy elab -f {files} --top {top}
-MUTANT_RUN  := poppy sim -f {files} --top {top} --seed {seed} {args} > {log} 2>&1
+MUTANT_RUN  := poppy sim -f {files} --top {top} --seed {seed} \
+  $(if $(SIM_THREADS),--threads $(SIM_THREADS) --build-threads $(SIM_THREADS)) \
+  {args} > {log} 2>&1

@@ -333,6 +333,23 @@ summary = awk -v tests=$(TEST_LIST) -v units=$(UNIT_LIST) \
   $(TEST_LIST) $(UNIT_LIST)
 
 # ----------------------------------------------------------------------------
+# Run order
+# ----------------------------------------------------------------------------
+
+# $(call longest_first,TARGET:TIME_FILE:RANK ...)
+# Starts the longest runs first, so that the last to finish are short ones.
+# A run's length is its time in the previous run of this build folder. Runs
+# without one go ahead of every timed run, large-build tests first (RANK 3),
+# then small-build tests (2) and unit benches (1).
+longest_first = $(shell for entry in $(1); do \
+    IFS=: read -r target time_file rank <<< "$$entry"; \
+    seconds=$$(cat "$$time_file" 2> /dev/null); \
+    [[ "$$seconds" =~ ^[0-9]+$$ ]] || seconds=$$((1000000000 + rank)); \
+    echo "$$seconds $$target"; \
+  done | sort -s -k1,1nr | cut -d' ' -f2)
+run_rank = $(if $(filter large,$($(1)_BUILD)),3,2)
+
+# ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
 
@@ -351,22 +368,22 @@ test: check-tests
 
 efficiency: check-tests
 	$(MAKE) --no-print-directory -O -j$(JOBS) RUNS_MK=$(TEST_DIR)/runs.mk \
-	  SELECT_NAME=$@ SELECT_BUILD=large run-selected
+	  SELECT_NAME=$@ SELECT_BUILD=large SIM_THREADS= run-selected
 	@$(call summary,EFFICIENCY,$@,large)
 
 campaign: check-tests
 	$(MAKE) --no-print-directory -O -j$(JOBS) RUNS_MK=$(TEST_DIR)/runs.mk \
-	  SELECT_NAME=$@ SELECT_BUILD=large run-selected
+	  SELECT_NAME=$@ SELECT_BUILD=large SIM_THREADS= run-selected
 	@$(call summary,CAMPAIGN,$@,large)
 
 powerup: check-tests
 	$(MAKE) --no-print-directory -O -j$(JOBS) RUNS_MK=$(TEST_DIR)/runs.mk \
-	  SELECT_NAME=$@ SELECT_BUILD=large run-selected
+	  SELECT_NAME=$@ SELECT_BUILD=large SIM_THREADS= run-selected
 	@$(call summary,POWERUP,$@,large)
 
 mem-campaign: check-tests
 	$(MAKE) --no-print-directory -O -j$(JOBS) RUNS_MK=$(TEST_DIR)/runs.mk \
-	  SELECT_NAME=mem_campaign SELECT_BUILD=small run-selected
+	  SELECT_NAME=mem_campaign SELECT_BUILD=small SIM_THREADS= run-selected
 	@$(call summary,MEM_REPAIR_RATE,mem_campaign,small)
 
 ifneq ($(RUNS_MK),)
@@ -376,7 +393,9 @@ SELECTED_TOP  := $(if $(SELECT_NAME),$(foreach run,$(TOP_RUNS),$(if $(and \
   $(filter $(SELECT_NAME),$($(run)_NAME)),$(filter $(SELECT_BUILD),$($(run)_BUILD))),$(run))),$(TOP_RUNS))
 SELECTED_UNIT := $(if $(SELECT_NAME),,$(UNIT_RUNS))
 
-run-selected: $(SELECTED_TOP:%=$(TEST_DIR)/%.rc) $(SELECTED_UNIT:%=$(TEST_DIR)/unit/%.rc)
+run-selected: $(call longest_first,\
+  $(foreach run,$(SELECTED_TOP),$(TEST_DIR)/$(run).rc:$(TEST_DIR)/$(run).time:$(call run_rank,$(run))) \
+  $(foreach run,$(SELECTED_UNIT),$(TEST_DIR)/unit/$(run).rc:$(TEST_DIR)/unit/$(run).time:1))
 
 $(TEST_DIR)/%.rc: FORCE
 	@rm -f $@ $(@:.rc=.log) $(@:.rc=.time)
@@ -562,6 +581,8 @@ mutants: FORCE
 # Redundancy analysis campaign
 # ============================================================================
 
+# One run alone, so the simulator keeps its default thread count.
+bira-rate: SIM_THREADS =
 bira-rate: FORCE
 	@mkdir -p $(BUILD)/bira
 	$(call sim_run,dv/unit/bira/tb_bira.f,tb_bira,1,,+CAMPAIGN) \
@@ -658,6 +679,8 @@ COVER_PLUSARGS = +verilator+seed+$(1) +verilator+rand+reset+2
 
 coverage: check-tests
 	@test -f $(COVER_NOT_RUN) || { echo "coverage: $(COVER_NOT_RUN) is missing" >&2; exit 1; }
+	@rm -rf $(COVER_DIR)/last && mkdir -p $(COVER_DIR)/last
+	@if [ -d $(COVER_DIR)/run ]; then find $(COVER_DIR)/run -name '*.time' -exec mv -t $(COVER_DIR)/last {} +; fi
 	@rm -rf $(COVER_DIR)/run $(COVER_DIR)/merged.dat $(COVER_DIR)/annotate
 	@mkdir -p $(COVER_DIR)/run $(COVER_DIR)/model
 	$(MAKE) --no-print-directory -O -j$(JOBS) COVER_RUNS_MK=$(TEST_DIR)/runs.mk cover-runs
@@ -725,7 +748,10 @@ $(foreach run,$(COVER_TOP_RUNS),\
 $(foreach run,$(UNIT_RUNS),\
   $(eval $(call cover_run_rule,$(run),$(call cover_unit_model,$(run)),$($(run)_TOP),$($(run)_SEED),+seed=$($(run)_SEED))))
 
-cover-runs: $(COVER_TOP_RUNS:%=$(COVER_DIR)/run/%.rc) $(UNIT_RUNS:%=$(COVER_DIR)/run/%.rc)
+# The times of the previous coverage runs are kept in $(COVER_DIR)/last.
+cover-runs: $(call longest_first,\
+  $(foreach run,$(COVER_TOP_RUNS),$(COVER_DIR)/run/$(run).rc:$(COVER_DIR)/last/$(run).time:$(call run_rank,$(run))) \
+  $(foreach run,$(UNIT_RUNS),$(COVER_DIR)/run/$(run).rc:$(COVER_DIR)/last/$(run).time:1))
 	@printf '%s\n' $(foreach run,$(COVER_LISTED),"$(run) top $($(run)_NAME) $($(run)_BUILD) $($(run)_SEED)") \
 	  $(foreach run,$(UNIT_RUNS),"$(run) unit $($(run)_NAME) unit $($(run)_SEED)") \
 	  > $(COVER_DIR)/runs.txt

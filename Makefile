@@ -117,12 +117,18 @@ clean:
 # Lint
 # ============================================================================
 
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+LINT_RUNS := $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-verilator-synth-,$(BUILDS)) \
+  $(addprefix lint-slang-,$(BUILDS))
 
-# The second Verilator pass reads the text that synthesis reads.
+lint:
+	$(MAKE) --no-print-directory -O -j$(JOBS) $(LINT_RUNS)
+
 lint-verilator-%: FORCE
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) \
 	  $(VERILATOR_WAIVERS) -f $(call rtl_list,$*)
+
+# The second Verilator pass reads the text that synthesis reads.
+lint-verilator-synth-%: FORCE
 	$(VERILATOR) --lint-only -Wall -DSYNTHESIS --top-module $(TOP) \
 	  $(VERILATOR_WAIVERS) -f $(call rtl_list,$*)
 

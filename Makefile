@@ -100,7 +100,7 @@ help:
 	@echo "  equiv-units synthesize and prove each unit of the large build alone"
 	@echo "  versions    print the version of every tool"
 	@echo "  clean       remove $(BUILD)/"
-	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT)"
+	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) SIM_THREADS=$(SIM_THREADS)"
 
 versions:
 	@for command in "$(VERILATOR) --version" "$(SLANG) --version" \

@@ -605,7 +605,7 @@ mutants-draw: FORCE
 # ============================================================================
 
 formal: FORCE
-	$(MAKE) -C formal BUILD=$(abspath $(BUILD))/formal
+	$(MAKE) -C formal -O -j$(JOBS) BUILD=$(abspath $(BUILD))/formal
 
 # ============================================================================
 # Layout

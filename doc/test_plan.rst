@@ -736,6 +736,9 @@ and that C++ compiled far too slowly at the default ``-Os`` to fit the
 coverage run. The large model is therefore verilated with
 ``--unroll-count 1``, which keeps loops as loops, and its C++ is compiled at
 ``-O1`` for the evaluation code and ``-O0`` for the construction code.
+Its C++ files are gathered into 16 groups (``--output-groups``) rather than
+one per compile job, so that no single group of construction code is left
+compiling alone at the end.
 Hierarchical verilation of the nodes and groups could not be used, because
 every node has its own ``INDEX``, the cover points reach into the nodes and
 the mailboxes, and Verilator failed on the nodes' structure parameters.

@@ -757,8 +757,13 @@ $(foreach run,$(COVER_TOP_RUNS),\
 $(foreach run,$(UNIT_RUNS),\
   $(eval $(call cover_run_rule,$(run),$(call cover_unit_model,$(run)),$($(run)_TOP),$($(run)_SEED),+seed=$($(run)_SEED))))
 
-# The times of the previous coverage runs are kept in $(COVER_DIR)/last.
-cover-runs: $(call longest_first,\
+# The top-level models come first, the large one ahead, because their builds
+# take longer than any run. The times of the previous coverage runs are kept
+# in $(COVER_DIR)/last.
+COVER_TOP_MODELS := $(foreach build,large small,$(if $(filter $(build),\
+  $(foreach run,$(COVER_TOP_RUNS),$($(run)_BUILD))),$(COVER_DIR)/model/top_$(build).rc))
+
+cover-runs: $(COVER_TOP_MODELS) $(call longest_first,\
   $(foreach run,$(COVER_TOP_RUNS),$(COVER_DIR)/run/$(run).rc:$(COVER_DIR)/last/$(run).time:$(call run_rank,$(run))) \
   $(foreach run,$(UNIT_RUNS),$(COVER_DIR)/run/$(run).rc:$(COVER_DIR)/last/$(run).time:1))
 	@printf '%s\n' $(foreach run,$(COVER_LISTED),"$(run) top $($(run)_NAME) $($(run)_BUILD) $($(run)_SEED)") \

@@ -9,31 +9,35 @@ payload
 cover
 cover_payload
 crc_payload
+cover_crc
 full
 
 [options]
 prove: mode bmc
 prove: depth 44
-crc: mode bmc
-crc: depth 18
+crc: mode prove
+crc: depth 10
 payload: mode bmc
 payload: depth 58
 cover: mode cover
 cover: depth 44
 cover_payload: mode cover
 cover_payload: depth 58
-crc_payload: mode bmc
-crc_payload: depth 26
+crc_payload: mode prove
+crc_payload: depth 10
+cover_crc: mode cover
+cover_crc: depth 27
 full: mode bmc
 full: depth 43
 
 [engines]
 prove: abc bmc3
-crc: smtbmc yices
+crc: smtbmc bitwuzla
 payload: abc bmc3
 cover: smtbmc yices
 cover_payload: smtbmc yices
-crc_payload: smtbmc yices
+crc_payload: smtbmc bitwuzla
+cover_crc: smtbmc bitwuzla
 full: abc bmc3
 
 [script]
@@ -43,6 +47,7 @@ crc: read_slang -D FORMAL -D SYNTHESIS -G CRC_LEMMA=1 --top sw_framer_relock sw_
 payload: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
 cover_payload: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
 crc_payload: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_LEMMA=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
+cover_crc: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_LEMMA=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
 full: read_slang -D FORMAL -D SYNTHESIS --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
 prep -top sw_framer_relock
 prove: cutpoint w:u_framer.trk_crc_ok

@@ -377,20 +377,47 @@ module sw_framer_relock #(
     else crc_history_q <= {crc_history_q[LOCK_LATENCY-3:0], crc_q};
   end
 
+  // Beats of the tester frame left from the current beat on, counting the
+  // current one, as a tracker's remain_q counts them
+  logic [BITS_W:0] tester_left;
+
+  always_comb begin
+    unique case (field)
+      FIELD_PAYLOAD:
+      tester_left = (((BITS_W + 1)'(bits_left_q) + (BITS_W + 1)'(W - 1)) >> LOG_W) +
+          (BITS_W + 1)'(WORD_BEATS);
+      FIELD_CRC:     tester_left = (BITS_W + 1)'(WORD_BEATS) - (BITS_W + 1)'(index);
+      default:       tester_left = '0;
+    endcase
+  end
+
   // Tester beats, headers and fields as the trackers see them. These carry
   // the alignment of a tester frame, so that each step of the lemma compares
   // one beat of CRC. They need no reset, because they are read only for
   // tester frames.
-  logic   [LOCK_LATENCY-2:0][W-1:0] data_history_q;
-  logic   [LOCK_LATENCY-2:0][ 31:0] header_history_q;
-  field_e                           field_history_q  [LOCK_LATENCY-1];
+  logic   [LOCK_LATENCY-2:0][     W-1:0] data_history_q;
+  logic   [LOCK_LATENCY-2:0][      31:0] header_history_q;
+  logic   [LOCK_LATENCY-2:0][  BITS_W:0] left_history_q;
+  logic   [LOCK_LATENCY-2:0]             legal_history_q;
+  field_e                                field_history_q  [LOCK_LATENCY-1];
 
   always_ff @(posedge clk) begin
     data_history_q     <= {data_history_q[LOCK_LATENCY-3:0], tester_data};
     header_history_q   <= {header_history_q[LOCK_LATENCY-3:0], header_q};
+    left_history_q     <= {left_history_q[LOCK_LATENCY-3:0], tester_left};
+    legal_history_q    <= {legal_history_q[LOCK_LATENCY-3:0], legal_now};
     field_history_q[0] <= field;
     for (int i = 1; i < LOCK_LATENCY - 1; i++) field_history_q[i] <= field_history_q[i-1];
   end
+
+  // Tester header while its sync word and header go out
+  logic header_phase;
+  logic header_consistent;
+
+  assign header_phase = ((field_q == FIELD_SYNC) && (index_q != '0)) || (field_q == FIELD_HEADER);
+  assign header_consistent = (header_q[30] == tester_bank) &&
+      (header_q[19:8] <= bank_use[tester_bank].limit) &&
+      (bits_left_q == BITS_W'(header_q[19:8]) * BITS_W'(bank_use[tester_bank].plen));
 
   // Lock on a frame that ended before the legal stream reached the trackers
   logic noise_end;
@@ -409,15 +436,13 @@ module sw_framer_relock #(
   // --------------------------------------------------------------------------
 
 `ifdef FORMAL
-  // Reset in the first cycle only, or never for the CRC lemma, which starts
-  // from any state
+  // Reset in the first cycle only
   logic init_q = 1'b0;
 
   always_ff @(posedge clk) init_q <= 1'b1;
 
   always_comb begin
-    if (CRC_LEMMA) assume (rst_n);
-    else if (!init_q) assume (!rst_n);
+    if (!init_q) assume (!rst_n);
     else assume (rst_n);
   end
 
@@ -444,53 +469,48 @@ module sw_framer_relock #(
   end
 
   // Under CRC_CUT the tracker verdicts are cut free, and a tester frame must
-  // pass. The CRC lemma proves that from any state.
+  // pass. The CRC lemma proves that by induction.
   for (genvar t = 0; t < 2; t++) begin : g_own_frame_checks
     always_comb begin
       if (CRC_CUT && own_frame_end[t]) assume (u_framer.trk_crc_ok[t]);
     end
   end
 
-  // Tester frames for the lemma. These registers start cleared, while every
-  // other register starts free, so only frames whose start the trace holds
-  // are tracked.
-  logic                    lemma_clean_q = 1'b0;
-  logic [LOCK_LATENCY-2:0] lemma_header_end_q = '0;
-  logic [LOCK_LATENCY-2:0] lemma_crc_end_q = '0;
-  logic [             1:0] lemma_own_q = '0;
-  logic [             1:0] lemma_own_end;
-
+  // CRC lemma. The tester invariants and a_own_remain strengthen the
+  // induction, and every one of them is proved with the lemma.
   always_ff @(posedge clk) begin
-    if (legal_now && (field == FIELD_SYNC) && (index == '0)) lemma_clean_q <= 1'b1;
-    lemma_header_end_q <= {lemma_header_end_q[LOCK_LATENCY-3:0], header_end && lemma_clean_q};
-    lemma_crc_end_q    <= {lemma_crc_end_q[LOCK_LATENCY-3:0], crc_end && lemma_clean_q};
+    if (CRC_LEMMA && rst_n) begin
+      a_tester_payload : assert ((field_q != FIELD_PAYLOAD) || (bits_left_q != '0));
+      a_tester_header : assert (!header_phase || header_consistent);
+    end
   end
 
   for (genvar t = 0; t < 2; t++) begin : g_lemma
-    always_ff @(posedge clk) begin
-      if (u_framer.trk_accept[t]) lemma_own_q[t] <= lemma_header_end_q[LOCK_LATENCY-2];
-    end
+    logic own;
+
+    assign own = own_frame_q[t] && u_framer.trk_in_frame[t];
 
     always_ff @(posedge clk) begin
-      if (CRC_LEMMA && u_framer.trk_accept[t] && lemma_header_end_q[LOCK_LATENCY-2])
-        a_own_header : assert (u_framer.s3_header_q == header_history_q[LOCK_LATENCY-2]);
-      if (CRC_LEMMA && lemma_own_q[t] && u_framer.trk_in_frame[t]) begin
-        a_own_beat : assert (u_framer.s3_valid_q && (u_framer.s3_data_q == data_history_q[LOCK_LATENCY-2]));
-        a_own_field : assert (u_framer.g_tracker[t].u_delin.in_crc ==
-                              (field_history_q[LOCK_LATENCY-2] == FIELD_CRC));
+      if (CRC_LEMMA && rst_n) begin
+        if (u_framer.trk_accept[t] && header_end_q[LOCK_LATENCY-2])
+          a_own_header : assert (u_framer.s3_header_q == header_history_q[LOCK_LATENCY-2]);
+        if (own) begin
+          a_own_remain : assert (legal_history_q[LOCK_LATENCY-2] &&
+              (left_history_q[LOCK_LATENCY-2] != '0) &&
+              ((BITS_W + 1)'(u_framer.g_tracker[t].u_delin.remain_q) ==
+               left_history_q[LOCK_LATENCY-2]));
+          a_own_beat : assert (u_framer.s3_valid_q &&
+              (u_framer.s3_data_q == data_history_q[LOCK_LATENCY-2]));
+          a_own_field : assert (u_framer.g_tracker[t].u_delin.in_crc ==
+              (field_history_q[LOCK_LATENCY-2] == FIELD_CRC));
+          a_own_frame_crc : assert (u_framer.g_tracker[t].u_delin.crc_q ==
+              crc_history_q[LOCK_LATENCY-2]);
+        end
+        if (own_frame_end[t]) a_own_frame_passes : assert (u_framer.trk_crc_ok[t]);
       end
-    end
-
-    assign lemma_own_end[t] = u_framer.trk_frame_end[t] && lemma_own_q[t] &&
-        lemma_crc_end_q[LOCK_LATENCY-2];
-
-    // The running CRC of a tester frame matches beat by beat, which gives the
-    // solver one beat of CRC to compare at a time
-    always_ff @(posedge clk) begin
-      if (CRC_LEMMA && lemma_own_q[t] && u_framer.trk_in_frame[t])
-        a_own_frame_crc : assert (u_framer.g_tracker[t].u_delin.crc_q == crc_history_q[LOCK_LATENCY-2]);
-      if (CRC_LEMMA && lemma_own_end[t]) a_own_frame_passes : assert (u_framer.trk_crc_ok[t]);
-      if (CRC_LEMMA) c_own_frame_end : cover (lemma_own_end[t]);
+      if (CRC_LEMMA && rst_n) c_own_frame_end : cover (own_frame_end[t]);
+      if (CRC_LEMMA && rst_n && (PAYLOAD_MAX_BITS != 0))
+        c_own_payload_end : cover (own_frame_end[t] && (u_framer.trk_frame_desc[t].count != '0));
     end
   end
 
@@ -512,7 +532,16 @@ module sw_framer_relock #(
     end
   end
 `else
+  a_tester_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) field_q == FIELD_PAYLOAD |-> bits_left_q != '0);
+  a_tester_header :
+  assert property (@(posedge clk) disable iff (!rst_n) header_phase |-> header_consistent);
   for (genvar t = 0; t < 2; t++) begin : g_own_frame_checks
+    a_own_remain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      own_frame_q[t] && u_framer.trk_in_frame[t] |->
+      legal_history_q[LOCK_LATENCY-2] && left_history_q[LOCK_LATENCY-2] != '0 &&
+      (BITS_W + 1)'(u_framer.g_tracker[t].u_delin.remain_q) == left_history_q[LOCK_LATENCY-2]);
     a_own_frame_crc :
     assert property (@(posedge clk) disable iff (!rst_n)
       own_frame_q[t] && u_framer.trk_in_frame[t] |->

@@ -11,11 +11,15 @@ BUILD  ?= $(ROOT)/build/formal
 SEED   ?= 1
 PROOFS := framer_relock slot_bits
 
+# Every target writes only its own folder, log and result file, so the
+# checks run side by side under -j, and each one's output is printed whole
+MAKEFLAGS += --output-sync=target
+
 # Tasks of each proof by target. CI runs prove, cover-ci and sim.
-framer_relock_PROVE := prove crc payload
+framer_relock_PROVE := prove crc crc_payload payload
 framer_relock_CI    := cover
-framer_relock_COVER := cover cover_payload
-framer_relock_DEEP  := crc_payload full
+framer_relock_COVER := cover cover_payload cover_crc
+framer_relock_DEEP  := full
 slot_bits_PROVE     := prove
 slot_bits_CI        :=
 slot_bits_COVER     := cover

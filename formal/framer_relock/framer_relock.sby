@@ -46,7 +46,7 @@ cover: read_slang -D FORMAL -D SYNTHESIS -G CRC_CUT=1 --top sw_framer_relock sw_
 crc: read_slang -D FORMAL -D SYNTHESIS -G CRC_LEMMA=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
 payload: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
 cover_payload: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
-crc_payload: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_LEMMA=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
+crc_payload: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=256 -G CRC_LEMMA=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
 cover_crc: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_LEMMA=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
 full: read_slang -D FORMAL -D SYNTHESIS --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_framer.sv sw_framer_relock.sv
 prep -top sw_framer_relock

@@ -509,9 +509,16 @@ module sw_framer_relock #(
         if (own_frame_end[t]) a_own_frame_passes : assert (u_framer.trk_crc_ok[t]);
       end
       if (CRC_LEMMA && rst_n) c_own_frame_end : cover (own_frame_end[t]);
-      if (CRC_LEMMA && rst_n && (PAYLOAD_MAX_BITS != 0))
-        c_own_payload_end : cover (own_frame_end[t] && (u_framer.trk_frame_desc[t].count != '0));
     end
+  end
+
+  // The second tracker takes a tester frame only after a provisional frame,
+  // so this cover asks for a payload frame on either tracker
+  always_ff @(posedge clk) begin
+    if (CRC_LEMMA && rst_n && (PAYLOAD_MAX_BITS != 0))
+      c_own_payload_end : cover (
+          (own_frame_end[0] && (u_framer.trk_frame_desc[0].count != '0)) ||
+          (own_frame_end[1] && (u_framer.trk_frame_desc[1].count != '0)));
   end
 
   always_ff @(posedge clk) begin

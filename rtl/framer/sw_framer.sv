@@ -36,8 +36,6 @@ module sw_framer #(
   localparam int unsigned BODY_W = SW_COUNT_W + PLEN_W;
   localparam int unsigned MUL_SPLIT = 7;
   localparam int unsigned FRESH_W = $clog2(WINDOW_BEATS);
-  localparam int unsigned DEPTH = 2 * WINDOW_BEATS;
-  localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam logic [FRESH_W-1:0] PENDING_FULL = FRESH_W'(WINDOW_BEATS - 1);
 
   // Sync and header plus CRC field, rounded up to whole beats
@@ -50,10 +48,10 @@ module sw_framer #(
     F_ADOPT  = 2'd3
   } fstate_e;
 
+  // Beat as it enters the delay line
   typedef struct packed {
     logic         keep;
     sw_kind_e     kind;
-    logic         sof;
     logic         eof;
     logic         crc_ok;
     logic         adopt_rec;
@@ -275,16 +273,22 @@ module sw_framer #(
   fdesc_t   p_accept_desc;
   logic     p_boundary_fail;
   logic     p_header_reject;
+  // Only SEQ and BANK of a running frame are read here
+  /* verilator lint_off UNUSEDSIGNAL */
   fdesc_t   p_frame_desc;
+  fdesc_t   s_frame_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic     p_body_beat;
   sw_kind_e p_body_kind;
   logic     p_frame_end;
   logic     p_crc_ok;
   logic     s_accept;
   logic     s_accept_bank;
+  logic     s_boundary_fail;
   logic     s_in_frame;
-  logic     s_frame_bank;
   logic     s_frame_end;
+  logic     s_crc_ok;
+  logic     s_passed;
 
   assign shadow          = !prim_q;
   assign p_accept        = trk_accept[prim_q];
@@ -299,9 +303,12 @@ module sw_framer #(
   assign p_crc_ok        = trk_crc_ok[prim_q];
   assign s_accept        = trk_accept[shadow];
   assign s_accept_bank   = trk_accept_desc[shadow].bank;
+  assign s_boundary_fail = trk_boundary_fail[shadow];
   assign s_in_frame      = trk_in_frame[shadow];
-  assign s_frame_bank    = trk_frame_desc[shadow].bank;
+  assign s_frame_desc    = trk_frame_desc[shadow];
   assign s_frame_end     = trk_frame_end[shadow];
+  assign s_crc_ok        = trk_crc_ok[shadow];
+  assign s_passed        = s_frame_end && s_crc_ok;
 
   // --------------------------------------------------------------------------
   // Lock control
@@ -312,12 +319,15 @@ module sw_framer #(
   logic               adopt_accept;
   logic               adopt_accept_bank;
   logic               adopt_done;
+  logic               held_adopt;
+  logic               held_q;
   logic               ref_load;
   logic               swap;
   logic               p_cmd_idle;
   logic               p_cmd_boundary;
   logic               s_cmd_idle;
   logic               s_cmd_shadow;
+  logic               s_cmd_boundary;
   logic               lock_loss;
   logic               header_reject;
 
@@ -327,12 +337,14 @@ module sw_framer #(
     adopt_accept      = 1'b0;
     adopt_accept_bank = 1'b0;
     adopt_done        = 1'b0;
+    held_adopt        = 1'b0;
     ref_load          = 1'b0;
     swap              = 1'b0;
     p_cmd_idle        = 1'b0;
     p_cmd_boundary    = 1'b0;
     s_cmd_idle        = 1'b0;
     s_cmd_shadow      = 1'b0;
+    s_cmd_boundary    = 1'b0;
     lock_loss         = 1'b0;
     header_reject     = 1'b0;
 
@@ -366,12 +378,19 @@ module sw_framer #(
               p_cmd_idle = 1'b1;
               if (s_accept || (s_in_frame && !s_frame_end)) begin
                 adopt_accept      = 1'b1;
-                adopt_accept_bank = s_accept ? s_accept_bank : s_frame_bank;
+                adopt_accept_bank = s_accept ? s_accept_bank : s_frame_desc.bank;
                 fstate_d          = F_ADOPT;
+              end else if (s_passed || (held_q && !s_boundary_fail)) begin
+                held_adopt     = 1'b1;
+                ref_load       = 1'b1;
+                s_cmd_boundary = s_passed;
+                fstate_d       = F_LOCKED;
               end else begin
                 fstate_d = F_HUNT;
               end
             end
+          end else if (s_passed) begin
+            s_cmd_boundary = 1'b1;
           end
         end
 
@@ -385,11 +404,19 @@ module sw_framer #(
             header_reject = p_header_reject;
             fstate_d      = F_HUNT;
           end
+          // After a held frame is adopted, the next sync word can start
+          // inside the failed provisional frame, whose beats have been sent
           if (p_accept) begin
-            deliver_accept = 1'b1;
-            if (p_accept_hunt) begin
-              s_cmd_shadow = 1'b1;
-              fstate_d     = F_PROV;
+            if (pending_q == PENDING_FULL) begin
+              deliver_accept = 1'b1;
+              if (p_accept_hunt) begin
+                s_cmd_shadow = 1'b1;
+                fstate_d     = F_PROV;
+              end
+            end else begin
+              adopt_accept      = 1'b1;
+              adopt_accept_bank = p_accept_desc.bank;
+              fstate_d          = F_ADOPT;
             end
           end
         end
@@ -418,20 +445,73 @@ module sw_framer #(
     cmd_boundary[prim_q] = p_cmd_boundary;
     cmd_idle[shadow]     = s_cmd_idle;
     cmd_shadow[shadow]   = s_cmd_shadow;
+    cmd_boundary[shadow] = s_cmd_boundary;
   end
+
+  // Frame passed by the second tracker, waiting for the provisional verdict.
+  // The tracker keeps its descriptor until it accepts again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else if (s3_valid_q) begin
+      if ((fstate_q == F_PROV) && !p_frame_end && s_frame_end) held_q <= s_crc_ok;
+      else if (p_frame_end || s_accept || s_boundary_fail) held_q <= 1'b0;
+    end
+  end
+
+  // Adopted record. Its missing count runs from the reference frame, however
+  // the frame was found. Each tracker's record is formed when it accepts,
+  // which keeps the subtract off the path through the verdict. The reference
+  // frame does not change between the accept and the adoption.
+  function automatic fdesc_t adopted(fdesc_t frame, logic ref_valid, logic [7:0] ref_seq);
+    adopted              = frame;
+    adopted.adopt        = 1'b1;
+    adopted.miss         = ref_valid ? (frame.seq - ref_seq - SW_SEQ_W'(1'b1)) : '0;
+    adopted.miss_unknown = !ref_valid;
+  endfunction
+
+  fdesc_t [1:0] adopted_q;
+  logic   [1:0] adopted_gap_q;
+  logic         adopt_record;
+  fdesc_t       record_desc;
+  logic         record_gap;
+
+  for (genvar t = 0; t < 2; t++) begin : g_adopted
+    fdesc_t record;
+
+    assign record = adopted(trk_accept_desc[t], ref_valid_q, ref_seq_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        adopted_q[t]     <= '0;
+        adopted_gap_q[t] <= 1'b0;
+      end else if (s3_valid_q && trk_accept[t]) begin
+        adopted_q[t]     <= record;
+        adopted_gap_q[t] <= record.miss_unknown || (record.miss != '0);
+      end
+    end
+  end
+
+  assign adopt_record = adopt_done || held_adopt;
+  assign record_desc  = held_adopt ? adopted_q[shadow] : adopted_q[prim_q];
+  assign record_gap   = held_adopt ? adopted_gap_q[shadow] : adopted_gap_q[prim_q];
 
   // Open pattern as the sequencer will see it
   /* verilator lint_off UNUSEDSIGNAL */
   fdesc_t       pattern_desc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic   [1:0] pattern_d;
+  logic         pattern_gap;
 
-  assign pattern_desc = deliver_accept ? p_accept_desc : p_frame_desc;
+  assign pattern_desc = deliver_accept ? p_accept_desc : record_desc;
+
+  assign pattern_gap = deliver_accept ? (p_accept_desc.miss_unknown || (p_accept_desc.miss != '0)) :
+      record_gap;
 
   always_comb begin
     pattern_d = {pattern_open_q, pattern_bank_q};
-    if (deliver_accept || adopt_done) begin
-      if (pattern_desc.miss_unknown || (pattern_desc.miss != '0)) pattern_d[1] = 1'b0;
+    if (deliver_accept || adopt_record) begin
+      if (pattern_gap) pattern_d[1] = 1'b0;
       if (pattern_desc.first) pattern_d = {1'b1, pattern_desc.bank};
       if (pattern_desc.last) pattern_d[1] = 1'b0;
     end
@@ -451,7 +531,7 @@ module sw_framer #(
       {pattern_open_q, pattern_bank_q} <= pattern_d;
       if (ref_load) begin
         ref_valid_q <= 1'b1;
-        ref_seq_q   <= p_frame_desc.seq;
+        ref_seq_q   <= held_adopt ? s_frame_desc.seq : p_frame_desc.seq;
       end
     end
   end
@@ -475,21 +555,12 @@ module sw_framer #(
   // Delay line
   // --------------------------------------------------------------------------
 
-  // Every beat enters the delay line. The newest pending_q beats may still
-  // become the sync and header of a frame and are held back. Older beats
-  // leave in order, as output beats or as gaps.
-
-  entry_t               line_q          [DEPTH];
-  logic   [    PTR_W:0] wr_q;
-  logic   [    PTR_W:0] rd_q;
-  logic   [    PTR_W:0] occupancy;
   entry_t               push_entry;
-  entry_t               head;
-  logic                 pop;
   logic   [FRESH_W-1:0] pending_d;
-  fdesc_t               desc_q;
-  fdesc_t               adopt_desc_q;
-  logic                 adopt_pending_q;
+  logic                 out_bank;
+  logic                 adopt_pending;
+  logic                 adopt_bank;
+  fdesc_t               deliver_desc;
 
   always_comb begin
     push_entry      = '0;
@@ -499,15 +570,18 @@ module sw_framer #(
       push_entry.keep = 1'b1;
       push_entry.kind = SW_KIND_HEADER;
     end else if (p_body_beat && (fstate_q inside {F_PROV, F_LOCKED})) begin
-      push_entry.keep   = 1'b1;
-      push_entry.kind   = p_body_kind;
-      push_entry.eof    = p_frame_end;
-      push_entry.crc_ok = p_crc_ok;
+      push_entry.keep      = 1'b1;
+      push_entry.kind      = p_body_kind;
+      push_entry.eof       = p_frame_end;
+      push_entry.crc_ok    = p_crc_ok;
+      push_entry.adopt_rec = held_adopt;
     end else if (adopt_done) begin
       push_entry.adopt_rec = 1'b1;
     end
   end
 
+  // The newest pending_q beats may still become the sync and header of a
+  // frame and are held back in the line
   always_comb begin
     pending_d = pending_q;
     if (s3_valid_q) begin
@@ -517,118 +591,41 @@ module sw_framer #(
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int e = 0; e < DEPTH; e++) line_q[e] <= '0;
-      wr_q      <= '0;
-      pending_q <= '0;
-    end else begin
-      pending_q <= pending_d;
-      if (s3_valid_q) begin
-        // Sync and header beats of the accepted frame
-        if (deliver_accept) begin
-          for (int e = 0; e < DEPTH; e++) begin
-            logic [PTR_W-1:0] age;
-            age = wr_q[PTR_W-1:0] - PTR_W'(e);
-            if ((age != '0) && (age < PTR_W'(WINDOW_BEATS))) begin
-              line_q[e].keep <= 1'b1;
-              line_q[e].kind <= (age >= PTR_W'(WORD_BEATS)) ? SW_KIND_SYNC : SW_KIND_HEADER;
-              line_q[e].sof  <= (age == PTR_W'(WINDOW_BEATS - 1));
-            end
-          end
-        end
-        line_q[wr_q[PTR_W-1:0]] <= push_entry;
-        wr_q                    <= wr_q + 1'b1;
-      end
-    end
+    if (!rst_n) pending_q <= '0;
+    else pending_q <= pending_d;
   end
-
-  // --------------------------------------------------------------------------
-  // Output stage
-  // --------------------------------------------------------------------------
-
-  fstream_t out_d;
-  fstream_t out_q;
-  logic     out_bank_q;
-  logic     vrd_hold_q;
-  logic     vrd_hold_d;
-  logic     vrd_ok_q;
-  logic     vrd_ok_d;
-
-  assign occupancy = wr_q - rd_q;
-  assign head      = line_q[rd_q[PTR_W-1:0]];
-
-  // An adopted record waits one cycle when a verdict is already due
-  assign pop       = (occupancy > (PTR_W + 1)'(pending_q)) && !(head.adopt_rec && vrd_hold_q);
 
   always_comb begin
-    out_d      = '0;
-    vrd_hold_d = 1'b0;
-    vrd_ok_d   = vrd_ok_q;
-    if (vrd_hold_q) begin
-      out_d.vrd_valid  = 1'b1;
-      out_d.vrd_crc_ok = vrd_ok_q;
-    end
-    if (pop) begin
-      if (head.keep) begin
-        out_d.beat = 1'b1;
-        out_d.kind = head.kind;
-        out_d.sof  = head.sof;
-        out_d.eof  = head.eof;
-        out_d.data = head.data;
-        if (head.sof) begin
-          out_d.desc_valid = 1'b1;
-          out_d.desc       = desc_q;
-        end
-      end
-      if (head.eof) begin
-        vrd_hold_d = 1'b1;
-        vrd_ok_d   = head.crc_ok;
-      end
-      if (head.adopt_rec) begin
-        out_d.desc_valid = 1'b1;
-        out_d.desc       = adopt_desc_q;
-        out_d.vrd_valid  = 1'b1;
-        out_d.vrd_crc_ok = 1'b1;
-      end
-    end
+    deliver_desc      = p_accept_desc;
+    deliver_desc.prov = p_accept_hunt;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_q       <= '0;
-      out_q      <= '0;
-      out_bank_q <= 1'b0;
-      vrd_hold_q <= 1'b0;
-      vrd_ok_q   <= 1'b0;
-    end else begin
-      if (pop) rd_q <= rd_q + 1'b1;
-      out_q      <= out_d;
-      out_bank_q <= head.bank;
-      vrd_hold_q <= vrd_hold_d;
-      vrd_ok_q   <= vrd_ok_d;
-    end
-  end
-
-  // Descriptors wait here for their sof beat or adopted record
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      desc_q          <= '0;
-      adopt_desc_q    <= '0;
-      adopt_pending_q <= 1'b0;
-    end else begin
-      if (deliver_accept) begin
-        desc_q      <= p_accept_desc;
-        desc_q.prov <= p_accept_hunt;
-      end
-      if (adopt_done) begin
-        adopt_desc_q       <= p_frame_desc;
-        adopt_desc_q.adopt <= 1'b1;
-        adopt_pending_q    <= 1'b1;
-      end else if (out_q.desc_valid && out_q.desc.adopt) begin
-        adopt_pending_q <= 1'b0;
-      end
-    end
-  end
+  sw_frame_line #(
+      .CFG      (CFG),
+      .fstream_t(fstream_t),
+      .fdesc_t  (fdesc_t)
+  ) u_line (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push          (s3_valid_q),
+      .push_keep     (push_entry.keep),
+      .push_kind     (push_entry.kind),
+      .push_eof      (push_entry.eof),
+      .push_crc_ok   (push_entry.crc_ok),
+      .push_adopt_rec(push_entry.adopt_rec),
+      .push_bank     (push_entry.bank),
+      .push_data     (push_entry.data),
+      .mark_window   (s3_valid_q && deliver_accept),
+      .pending       (pending_q),
+      .deliver       (deliver_accept),
+      .deliver_desc  (deliver_desc),
+      .record        (adopt_record),
+      .record_desc   (record_desc),
+      .out           (out),
+      .out_bank      (out_bank),
+      .adopt_pending (adopt_pending),
+      .adopt_bank    (adopt_bank)
+  );
 
   // --------------------------------------------------------------------------
   // Bank use and status
@@ -643,7 +640,7 @@ module sw_framer #(
       for (int b = 0; b < 2; b++) begin
         delivered_q[b] <= delivered_q[b] +
                           2'(deliver_accept && (p_accept_desc.bank == 1'(b))) -
-                          2'(out_q.beat && out_q.eof && (out_bank_q == 1'(b)));
+                          2'(out.beat && out.eof && (out_bank == 1'(b)));
       end
     end
   end
@@ -653,7 +650,8 @@ module sw_framer #(
       in_use[b] = (delivered_q[b] != '0) ||
                   (trk_in_frame[0] && (trk_frame_desc[0].bank == 1'(b))) ||
                   (trk_in_frame[1] && (trk_frame_desc[1].bank == 1'(b))) ||
-                  (adopt_pending_q && (adopt_desc_q.bank == 1'(b)));
+                  (held_q && (s_frame_desc.bank == 1'(b))) ||
+                  (adopt_pending && (adopt_bank == 1'(b)));
     end
   end
 
@@ -674,7 +672,6 @@ module sw_framer #(
     end
   end
 
-  assign out          = out_q;
   assign events       = events_q;
   assign locked       = (fstate_q == F_LOCKED);
   assign prov         = (fstate_q == F_PROV);
@@ -728,70 +725,14 @@ module sw_framer #(
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic     chk_in_frame_q;
-  sw_kind_e chk_kind_q;
-  int       chk_run_q;
-  logic     chk_desc_busy_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chk_in_frame_q  <= 1'b0;
-      chk_kind_q      <= SW_KIND_SYNC;
-      chk_run_q       <= 0;
-      chk_desc_busy_q <= 1'b0;
-    end else begin
-      if (out_q.beat) begin
-        chk_in_frame_q <= !out_q.eof;
-        chk_kind_q     <= out_q.kind;
-        chk_run_q      <= (out_q.sof || (out_q.kind != chk_kind_q)) ? 1 : chk_run_q + 1;
-      end
-      if (deliver_accept) chk_desc_busy_q <= 1'b1;
-      else if (pop && head.keep && head.sof) chk_desc_busy_q <= 1'b0;
-    end
-  end
-
-  a_line_room :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= (PTR_W + 1)'(DEPTH - 1));
-  a_pending_in_line :
-  assert property (@(posedge clk) disable iff (!rst_n) (PTR_W + 1)'(pending_q) <= occupancy);
   a_deliver_whole_window :
   assert property (@(posedge clk) disable iff (!rst_n)
     deliver_accept |-> pending_q == PENDING_FULL);
-  a_desc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) deliver_accept |-> !chk_desc_busy_q);
-  a_adopt_desc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) adopt_done |-> !adopt_pending_q);
   a_beats_only_delivered :
   assert property (@(posedge clk) disable iff (!rst_n)
     s3_valid_q && push_entry.keep |-> (fstate_q inside {F_PROV, F_LOCKED}) || deliver_accept);
   a_shadow_only_provisional :
   assert property (@(posedge clk) disable iff (!rst_n) fstate_q != F_PROV |-> trk_idle[shadow]);
-  a_sof_is_sync :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.beat && out_q.sof |-> !chk_in_frame_q && out_q.kind == SW_KIND_SYNC && out_q.desc_valid);
-  a_beat_inside_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.beat && !out_q.sof |-> chk_in_frame_q && out_q.kind >= chk_kind_q);
-  a_word_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.beat && !out_q.sof && out_q.kind != chk_kind_q && chk_kind_q != SW_KIND_PAYLOAD
-    |-> chk_run_q == WORD_BEATS);
-  a_eof_is_crc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.beat && out_q.eof |-> out_q.kind == SW_KIND_CRC &&
-    (out_q.kind == chk_kind_q ? chk_run_q + 1 : 1) == WORD_BEATS);
-  a_verdict_follows_eof :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.beat && out_q.eof |=> out_q.vrd_valid && !(out_q.desc_valid && out_q.desc.adopt));
-  a_verdict_has_eof :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.vrd_valid && !(out_q.desc_valid && out_q.desc.adopt) |-> $past(
-      out_q.beat && out_q.eof
-  ));
-  a_desc_placement :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.desc_valid |-> (out_q.beat && out_q.sof && !out_q.desc.adopt) ||
-    (!out_q.beat && out_q.desc.adopt && out_q.vrd_valid && out_q.vrd_crc_ok));
   a_accept_one_bank :
   assert property (@(posedge clk) disable iff (!rst_n) !(deliver_accept && adopt_accept));
   a_in_use_on_accept :
@@ -821,8 +762,25 @@ module sw_framer #(
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {out_q.beat, out_q.desc_valid, out_q.vrd_valid, accept_valid, in_use}
+      {out.beat, out.desc_valid, out.vrd_valid, accept_valid, in_use}
   ));
+
+  // Held frame
+  a_held_only_provisional :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q |-> fstate_q == F_PROV && !s_in_frame);
+  a_held_cleared_at_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_valid_q && (fstate_q == F_PROV) && p_frame_end |=> !held_q);
+  a_held_adopt_at_failure :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_adopt |-> (fstate_q == F_PROV) && p_frame_end && !p_crc_ok && (held_q || s_passed));
+  a_one_adoption :
+  assert property (@(posedge clk) disable iff (!rst_n) !(held_adopt && adopt_accept));
+  a_record_from_reference :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    adopt_record |-> record_desc.seq == (held_adopt ? s_frame_desc.seq : p_frame_desc.seq) &&
+    record_desc.miss_unknown == !ref_valid_q && (!ref_valid_q ||
+    record_desc.miss == record_desc.seq - ref_seq_q - SW_SEQ_W'(1'b1)));
 `endif
 
 endmodule

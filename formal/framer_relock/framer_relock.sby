@@ -18,11 +18,11 @@ prove: depth 44
 crc: mode prove
 crc: depth 10
 payload: mode bmc
-payload: depth 58
+payload: depth 59
 cover: mode cover
 cover: depth 44
 cover_payload: mode cover
-cover_payload: depth 58
+cover_payload: depth 59
 crc_payload: mode prove
 crc_payload: depth 10
 cover_crc: mode cover

@@ -295,8 +295,24 @@ module sw_framer_relock #(
   logic             passed;
   logic             relocked;
 
-  assign pass_end = u_framer.ref_load && u_framer.p_crc_ok && started_q &&
-      (run_q >= RUN_W'(LOCK_LATENCY - 1));
+  // A held frame is adopted at the provisional verdict, after its own end,
+  // so whether it ended after the legal start is kept from its end
+  logic             end_after_start;
+  logic             held_after_start_q;
+  logic             pass_seen;
+  logic             pass_after_start;
+
+  assign end_after_start = started_q && (run_q >= RUN_W'(LOCK_LATENCY - 1));
+  assign pass_seen = u_framer.ref_load && (u_framer.p_crc_ok || u_framer.held_adopt);
+  assign pass_after_start = (u_framer.held_adopt && !u_framer.s_passed) ? held_after_start_q :
+      end_after_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_after_start_q <= 1'b0;
+    else if (u_framer.s_passed) held_after_start_q <= end_after_start;
+  end
+
+  assign pass_end = pass_seen && pass_after_start;
   assign passed = passed_q || pass_end;
   assign relocked = relocked_q || (locked && passed_q);
   assign checked = started_q && (run_q == bound);
@@ -328,13 +344,29 @@ module sw_framer_relock #(
   // last beat went in, which is LOCK_LATENCY - 1 cycles before the record
   logic [LOCK_LATENCY-2:0][SEQ_W-1:0] seq_history_q;
   logic [       SEQ_W-1:0]            record_lag;
+  logic [       SEQ_W-1:0]            held_lag_q;
+  logic [       SEQ_W-1:0]            shadow_lag;
+  logic [       SEQ_W-1:0]            primary_lag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) seq_history_q <= '0;
     else seq_history_q <= {seq_history_q[LOCK_LATENCY-3:0], seq_q};
   end
 
-  assign record_lag = seq_history_q[LOCK_LATENCY-2] - u_framer.p_frame_desc.seq;
+  assign primary_lag = seq_history_q[LOCK_LATENCY-2] - u_framer.p_frame_desc.seq;
+  assign shadow_lag  = seq_history_q[LOCK_LATENCY-2] - u_framer.s_frame_desc.seq;
+
+  // The lag of a held frame is taken when it passed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_lag_q <= '0;
+    else if (u_framer.s_passed) held_lag_q <= shadow_lag;
+  end
+
+  always_comb begin
+    if (!u_framer.held_adopt) record_lag = primary_lag;
+    else if (u_framer.s_passed) record_lag = shadow_lag;
+    else record_lag = held_lag_q;
+  end
 
   // Tester frames as the trackers see them. A tracker frame is the tester's
   // own when it was accepted at the last header beat of a legal frame and
@@ -419,12 +451,19 @@ module sw_framer_relock #(
       (header_q[19:8] <= bank_use[tester_bank].limit) &&
       (bits_left_q == BITS_W'(header_q[19:8]) * BITS_W'(bank_use[tester_bank].plen));
 
+  // Held frame adopted after the legal start
+  logic held_since_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_since_start_q <= 1'b0;
+    else if (started_q && u_framer.held_adopt) held_since_start_q <= 1'b1;
+  end
+
   // Lock on a frame that ended before the legal stream reached the trackers
   logic noise_end;
   logic noise_locked_q;
 
-  assign noise_end = u_framer.ref_load && u_framer.p_crc_ok &&
-      !(started_q && (run_q >= RUN_W'(LOCK_LATENCY - 1)));
+  assign noise_end = pass_seen && !pass_after_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) noise_locked_q <= 1'b0;
@@ -525,13 +564,17 @@ module sw_framer_relock #(
     if (!CRC_LEMMA) begin
       if (rst_n && checked) a_relock : assert (relocked);
       if (rst_n) c_relock_by_adoption : cover (started_q && u_framer.adopt_done);
+      // A held frame must end before the provisional frame, so it needs a
+      // provisional frame longer than the frame that the second tracker holds
+      if (rst_n && (PAYLOAD_MAX_BITS != 0))
+        c_relock_by_held_frame : cover (started_q && u_framer.held_adopt);
       if (rst_n) c_false_sync_after_start : cover (started_q && u_framer.swap);
       if (rst_n) c_lock_lost_at_start : cover (started_q && u_framer.lock_loss && run_q < 8);
       if (rst_n) c_check_after_lock_loss : cover (checked && lost_since_start_q);
-      // The payload task's noise is too short to forge a frame, and a false
-      // sync inside payload needs payload
-      if (rst_n && (PAYLOAD_MAX_BITS == 0))
-        c_check_after_noise_lock : cover (checked && noise_locked_q);
+      if (rst_n) c_check_after_noise_lock : cover (checked && noise_locked_q);
+      // A false sync inside payload needs payload
+      if (rst_n && (PAYLOAD_MAX_BITS != 0))
+        c_check_after_noise_held : cover (checked && noise_locked_q && held_since_start_q);
       if (rst_n && (PAYLOAD_MAX_BITS != 0))
         c_payload_false_sync : cover (started_q && u_framer.deliver_accept &&
             !header_end_q[LOCK_LATENCY-2] &&

@@ -15,15 +15,18 @@ PROOFS := framer_relock slot_bits
 # checks run side by side under -j, and each one's output is printed whole
 MAKEFLAGS += --output-sync=target
 
-# Tasks of each proof by target. CI runs prove, cover-ci and sim.
+# Tasks of each proof by target. CI runs prove, cover-ci and sim. FAILS
+# lists known failures, which run only alone.
 framer_relock_PROVE := prove crc crc_payload payload
 framer_relock_CI    := cover
 framer_relock_COVER := cover cover_payload cover_crc
 framer_relock_DEEP  := full
+framer_relock_FAILS := payload_noise
 slot_bits_PROVE     := prove
 slot_bits_CI        :=
 slot_bits_COVER     := cover
 slot_bits_DEEP      :=
+slot_bits_FAILS     :=
 
 include $(ROOT)/tools/tools.mk
 
@@ -68,7 +71,7 @@ task-$(1)-$(2): FORCE
 endef
 
 $(foreach proof,$(PROOFS),\
-  $(foreach task,$(sort $($(proof)_PROVE) $($(proof)_COVER) $($(proof)_DEEP)),\
+  $(foreach task,$(sort $($(proof)_PROVE) $($(proof)_COVER) $($(proof)_DEEP) $($(proof)_FAILS)),\
     $(eval $(call task_rule,$(proof),$(task)))))
 
 # The CRC module is linear, so the BDDs of its miter against the bit-serial

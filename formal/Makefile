@@ -9,7 +9,8 @@ SHELL         := /bin/bash
 ROOT   := ..
 BUILD  ?= $(ROOT)/build/formal
 SEED   ?= 1
-PROOFS := framer_relock slot_bits
+# The slot proof is the longest check, so it starts first under -j
+PROOFS := slot_bits framer_relock
 
 # Every target writes only its own folder, log and result file, so the
 # checks run side by side under -j, and each one's output is printed whole

@@ -480,7 +480,8 @@ CRC. When one of its frames fails its CRC, it hunts again from the next beat.
   inside the failed frame, the framer adopts that frame. If the second
   tracker is between frames, and the last frame it tracked passed its CRC
   while the provisional frame ran (in that cycle or earlier), the framer
-  adopts that passed frame. Otherwise the framer hunts.
+  adopts that passed frame. Otherwise the framer hunts, continuing the
+  second tracker's hunt from where it stands.
 
 A frame that the second tracker passes while the provisional frame runs is
 held until the provisional verdict. Without it, a false sync whose CRC ends
@@ -499,7 +500,8 @@ An adopted frame regains lock only. None of its payload is delivered to the
 nodes and the egress sends nothing for it. When it passes its CRC it receives
 one frame record with ADOPT set, which reports it as a transport error, and
 the framer continues in LOCKED. When it fails its CRC, it gets no record and
-the framer hunts. A held frame that is adopted has already passed, so it
+the framer hunts from the beat after that frame's last beat. No second
+tracker runs while an adopted frame runs. A held frame that is adopted has already passed, so it
 receives its ADOPT record at the provisional verdict, and the framer
 continues in LOCKED at the sync word the second tracker expects.
 

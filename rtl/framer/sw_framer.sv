@@ -208,6 +208,10 @@ module sw_framer #(
   logic            hunt_expired_q;
   logic     [23:0] hunt_count_q;
 
+  logic            waived;
+  logic     [ 7:0] window_diff;
+  logic            window_ok;
+  logic     [ 1:0] trk_header_ok;
   logic     [ 1:0] cmd_idle;
   logic     [ 1:0] cmd_shadow;
   logic     [ 1:0] cmd_boundary;
@@ -224,7 +228,21 @@ module sw_framer #(
   logic     [ 1:0] trk_frame_end;
   logic     [ 1:0] trk_crc_ok;
 
+  // The waiver ends in the cycle that lock returns, one cycle ahead of the
+  // register, so that a boundary that fails in that cycle hunts under the
+  // window
+  assign waived = hunt_expired_q && (fstate_q != F_LOCKED);
+
+  // The second tracker's header check always holds the HUNT window, also at
+  // the boundary after a held frame, so that a held frame's missing count
+  // cannot wrap. A hunting tracker applies the same window itself.
+  assign window_diff = s3_header_q.seq - ref_seq_q;
+  assign window_ok = !ref_valid_q || waived ||
+      ((window_diff != '0) && (window_diff <= seq_window));
+
   for (genvar t = 0; t < 2; t++) begin : g_tracker
+    assign trk_header_ok[t] = s3_header_ok_q && ((1'(t) == prim_q) || window_ok);
+
     sw_delin #(
         .CFG          (CFG),
         .bank_t       (bank_t),
@@ -237,7 +255,7 @@ module sw_framer #(
         .beat_valid   (s3_valid_q),
         .beat_data    (s3_data_q),
         .sync_match   (s3_sync_q),
-        .header_ok    (s3_header_ok_q),
+        .header_ok    (trk_header_ok[t]),
         .header       (s3_header_q),
         .header_crc   (s3_header_crc_q),
         .body_beats   (s3_body_beats_q),
@@ -245,7 +263,7 @@ module sw_framer #(
         .seq_window   (seq_window),
         .ref_valid    (ref_valid_q),
         .ref_seq      (ref_seq_q),
-        .seq_waived   (hunt_expired_q),
+        .seq_waived   (waived),
         .pattern_open (pattern_open_q),
         .pattern_bank (pattern_bank_q),
         .cmd_idle     (cmd_idle[t]),
@@ -462,12 +480,14 @@ module sw_framer #(
   // Adopted record. Its missing count runs from the reference frame, however
   // the frame was found. Each tracker's record is formed when it accepts,
   // which keeps the subtract off the path through the verdict. The reference
-  // frame does not change between the accept and the adoption.
-  function automatic fdesc_t adopted(fdesc_t frame, logic ref_valid, logic [7:0] ref_seq);
+  // frame does not change between the accept and the adoption, but the
+  // waiver can begin in between, so it is added again at the adoption.
+  function automatic fdesc_t adopted(fdesc_t frame, logic ref_valid, logic [7:0] ref_seq,
+                                     logic waiver);
     adopted              = frame;
     adopted.adopt        = 1'b1;
-    adopted.miss         = ref_valid ? (frame.seq - ref_seq - SW_SEQ_W'(1'b1)) : '0;
-    adopted.miss_unknown = !ref_valid;
+    adopted.miss         = (ref_valid && !waiver) ? (frame.seq - ref_seq - SW_SEQ_W'(1'b1)) : '0;
+    adopted.miss_unknown = !ref_valid || waiver;
   endfunction
 
   fdesc_t [1:0] adopted_q;
@@ -479,7 +499,7 @@ module sw_framer #(
   for (genvar t = 0; t < 2; t++) begin : g_adopted
     fdesc_t record;
 
-    assign record = adopted(trk_accept_desc[t], ref_valid_q, ref_seq_q);
+    assign record = adopted(trk_accept_desc[t], ref_valid_q, ref_seq_q, waived);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -488,13 +508,25 @@ module sw_framer #(
       end else if (s3_valid_q && trk_accept[t]) begin
         adopted_q[t]     <= record;
         adopted_gap_q[t] <= record.miss_unknown || (record.miss != '0);
+      end else if (s3_valid_q && adopt_accept && waived) begin
+        adopted_q[t].miss         <= '0;
+        adopted_q[t].miss_unknown <= 1'b1;
+        adopted_gap_q[t]          <= 1'b1;
       end
     end
   end
 
   assign adopt_record = adopt_done || held_adopt;
-  assign record_desc  = held_adopt ? adopted_q[shadow] : adopted_q[prim_q];
-  assign record_gap   = held_adopt ? adopted_gap_q[shadow] : adopted_gap_q[prim_q];
+
+  always_comb begin
+    record_desc = held_adopt ? adopted_q[shadow] : adopted_q[prim_q];
+    record_gap  = held_adopt ? adopted_gap_q[shadow] : adopted_gap_q[prim_q];
+    if (held_adopt && waived) begin
+      record_desc.miss         = '0;
+      record_desc.miss_unknown = 1'b1;
+      record_gap               = 1'b1;
+    end
+  end
 
   // Open pattern as the sequencer will see it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -776,11 +808,33 @@ module sw_framer #(
     held_adopt |-> (fstate_q == F_PROV) && p_frame_end && !p_crc_ok && (held_q || s_passed));
   a_one_adoption :
   assert property (@(posedge clk) disable iff (!rst_n) !(held_adopt && adopt_accept));
+
+  // Waiver at the adoption, and the HUNT window of the second tracker
+  logic chk_adopt_waived_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_adopt_waived_q <= 1'b0;
+    else if (s3_valid_q && adopt_accept) chk_adopt_waived_q <= waived;
+  end
+
   a_record_from_reference :
   assert property (@(posedge clk) disable iff (!rst_n)
     adopt_record |-> record_desc.seq == (held_adopt ? s_frame_desc.seq : p_frame_desc.seq) &&
-    record_desc.miss_unknown == !ref_valid_q && (!ref_valid_q ||
+    record_desc.miss_unknown == (!ref_valid_q || (held_adopt ? waived : chk_adopt_waived_q)) &&
+    (record_desc.miss_unknown ||
     record_desc.miss == record_desc.seq - ref_seq_q - SW_SEQ_W'(1'b1)));
+  a_adopted_miss_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    adopt_record && !record_desc.miss_unknown |->
+    (record_desc.miss == '0) || (record_desc.miss < seq_window));
+  a_second_tracker_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_valid_q && s_accept && ref_valid_q && !waived |->
+    (s3_header_q.seq - ref_seq_q) inside {[8'd1 : seq_window]});
+  a_no_waiver_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fstate_q == F_LOCKED) && s3_valid_q && trk_accept_hunt[prim_q] |->
+    trk_accept_desc[prim_q].miss_unknown == !ref_valid_q);
 `endif
 
 endmodule

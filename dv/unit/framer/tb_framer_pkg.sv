@@ -436,6 +436,14 @@ package tb_framer_pkg;
       return 1;
     endfunction
 
+    // HUNT window after the reference frame, or the waiver
+    function bit in_window(int j);
+      bit [7:0] diff;
+      diff = header_at(j).seq - ref_seq;
+      if (!ref_valid || expired(j + WINDOW_BEATS - 1)) return 1;
+      return diff != 0 && diff <= cfg.seq_window;
+    endfunction
+
     function bit lock_ok(int j, bit [7:0] expect_seq, output fdesc_t d);
       sw_header_t h;
       d = '0;
@@ -460,13 +468,14 @@ package tb_framer_pkg;
     endfunction
 
     // Record of an adopted frame that passed. Its missing count runs from the
-    // reference frame, whatever rule found it.
-    function void adopt_record(fdesc_t d);
+    // reference frame, whatever rule found it, and is unknown when the waiver
+    // held at the adoption.
+    function void adopt_record(fdesc_t d, bit waived);
       fevent_t ev;
       d.prov         = 0;
       d.adopt        = 1;
-      d.miss         = ref_valid ? d.seq - ref_seq - 8'd1 : 8'd0;
-      d.miss_unknown = !ref_valid;
+      d.miss         = (ref_valid && !waived) ? d.seq - ref_seq - 8'd1 : 8'd0;
+      d.miss_unknown = !ref_valid || waived;
       ev = '{
           kind: EV_ADOPT,
           data: '0,
@@ -533,6 +542,7 @@ package tb_framer_pkg;
       int           boundary;
       int           adopt_at;
       fdesc_t       adopt_desc;
+      bit           adopt_waived;
 
       mode           = M_HUNT;
       hunt_from      = 0;
@@ -541,6 +551,7 @@ package tb_framer_pkg;
       next_seq       = 0;
       adopt_at       = -1;
       adopt_desc     = '0;
+      adopt_waived   = 0;
       ref_valid      = 0;
       ref_seq        = 0;
       pattern_open   = 0;
@@ -576,9 +587,10 @@ package tb_framer_pkg;
 
             // Overlaps the beats of a failed provisional frame
             if (found <= fence) begin
-              adopt_at   = found;
-              adopt_desc = d;
-              mode       = M_ADOPT;
+              adopt_at     = found;
+              adopt_desc   = d;
+              adopt_waived = expired(found + WINDOW_BEATS - 1);
+              mode         = M_ADOPT;
               continue;
             end
 
@@ -599,7 +611,7 @@ package tb_framer_pkg;
               if (held >= 0) begin
                 bound = held + frame_length(held);
                 if (bound + WINDOW_BEATS - 1 > e) break;
-                if (lock_ok(bound, held_desc.seq + 8'd1, shadow_desc)) begin
+                if (lock_ok(bound, held_desc.seq + 8'd1, shadow_desc) && in_window(bound)) begin
                   k = bound;
                 end else begin
                   held        = -1;
@@ -642,12 +654,13 @@ package tb_framer_pkg;
               relock_beat.push_back(e);
             end else if (shadow_hit >= 0) begin
               accepts.push_back(shadow_desc.bank);
-              adopt_at   = shadow_hit;
-              adopt_desc = shadow_desc;
-              mode       = M_ADOPT;
+              adopt_at     = shadow_hit;
+              adopt_desc   = shadow_desc;
+              adopt_waived = expired(e);
+              mode         = M_ADOPT;
             end else if (held >= 0) begin
               // Adopted at the verdict, locked at the boundary after it
-              adopt_record(held_desc);
+              adopt_record(held_desc, expired(e));
               boundary = held + frame_length(held);
               fence    = e;
               hunting  = 0;
@@ -669,9 +682,10 @@ package tb_framer_pkg;
               accepts.push_back(d.bank);
               // Sync word inside a failed provisional frame, after a held frame
               if (boundary <= fence) begin
-                adopt_at   = boundary;
-                adopt_desc = d;
-                mode       = M_ADOPT;
+                adopt_at     = boundary;
+                adopt_desc   = d;
+                adopt_waived = 0;
+                mode         = M_ADOPT;
                 continue;
               end
               pattern_take(d);
@@ -698,7 +712,7 @@ package tb_framer_pkg;
             e   = adopt_at + len - 1;
             if (e >= n) return;
             if (frame_crc_ok(adopt_at, len)) begin
-              adopt_record(adopt_desc);
+              adopt_record(adopt_desc, adopt_waived);
               boundary = e + 1;
               hunting  = 0;
               mode     = M_LOCKED;

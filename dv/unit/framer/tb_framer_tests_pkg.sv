@@ -482,6 +482,115 @@ package tb_framer_tests_pkg;
     endfunction
   endclass
 
+  // A held frame adopted while the HUNT_LIMIT waiver holds has an unknown
+  // missing count, although a reference frame exists. The layout is that of
+  // HELD_SAME. The limit expires before the provisional frame is accepted
+  // (BEFORE_ACCEPT), or after frame 9's header passes in the second tracker
+  // and before the provisional verdict (AT_VERDICT).
+  typedef enum int {
+    WAIVER_BEFORE_ACCEPT,
+    WAIVER_AT_VERDICT
+  } waiver_e;
+
+  class sc_held_waiver extends scenario;
+    waiver_e kind;
+
+    function new(string test_name, int unsigned seed, waiver_e waiver_kind);
+      super.new(test_name, seed);
+      kind = waiver_kind;
+    endfunction
+
+    virtual function void build();
+      frame hit;
+      int   length;
+      add_run(0, 8, 10);
+      hit    = make(8, 1'b1, 1'b1, 1'b0, 10);
+      length = hit.length();
+      plant_ending(hit, 2 * length - 1, 8'd9, 1'b1, 1'b0);
+      s.add_frame(hit, r);
+      frames.push_back(hit);
+      add_run(9, 10, 10);
+      s.burst(r, hit.start, WORD_BEATS);
+      // Cycles from the loss of lock: frame 9 is accepted after about one
+      // frame length and the provisional verdict comes after two
+      if (kind == WAIVER_BEFORE_ACCEPT) cfg.hunt_limit = 2;
+      else cfg.hunt_limit = length + (length - WINDOW_BEATS) / 2 - 1;
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      sb.expect_no_record(8);
+      sb.expect_record(9, 1, 1, -1);
+      sb.expect_record(10, 1, 0, 0);
+      if (!sb.saw_hunt_expired) sb.error("HUNT_EXPIRED never seen");
+      if (sb.lock_losses != 1) sb.error("lock loss count");
+      sb.expect_each_once(9, 8'(frames[$].seq));
+    endfunction
+  endclass
+
+  // A provisional frame that spans frames 9 to 11 with SEQ_WINDOW at 2 after
+  // reference frame 7. The second tracker passes frame 9, but frame 10 at its
+  // boundary lies outside the window, so nothing is held at the verdict and
+  // lock returns only once HUNT_LIMIT has expired (REJECTED). While the
+  // waiver holds, the window is not applied and frame 11 is adopted with an
+  // unknown missing count (WAIVED).
+  typedef enum int {
+    WINDOW_REJECTED,
+    WINDOW_WAIVED
+  } window_e;
+
+  class sc_held_window extends scenario;
+    window_e kind;
+
+    function new(string test_name, int unsigned seed, window_e window_kind);
+      super.new(test_name, seed);
+      kind = window_kind;
+    endfunction
+
+    virtual function void build();
+      frame hit;
+      int   length;
+      int   short_length;
+      cfg.seq_window = 2;
+      add_run(0, 8, 10);
+      hit    = make(8, 1'b1, 1'b1, 1'b0, 10);
+      length = hit.length();
+      short_length = make(9, 1'b1, 1'b1, 1'b0, 3).length();
+      plant_ending(hit, length + 3 * short_length - 1, 8'd9, 1'b1, 1'b0);
+      s.add_frame(hit, r);
+      frames.push_back(hit);
+      add_run(9, 12, 3);
+      s.burst(r, hit.start, WORD_BEATS);
+      if (kind == WINDOW_WAIVED) cfg.hunt_limit = 2;
+      else cfg.hunt_limit = length + 5 * short_length;
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      int relock;
+      for (bit [7:0] q = 8; q <= 10; q++) sb.expect_no_record(q);
+      if (kind == WINDOW_WAIVED) begin
+        sb.expect_record(11, 1, 1, -1);
+        sb.expect_record(12, 1, 0, 0);
+      end else begin
+        sb.expect_no_record(11);
+        relock = -1;
+        foreach (sb.got.records[i])
+        if (relock < 0 && sb.got.records[i].seq > 11) relock = i;
+        if (relock < 0) begin
+          sb.error("lock did not return");
+        end else begin
+          frecord_t rec;
+          rec = sb.got.records[relock];
+          if (!rec.miss_unknown || rec.adopt || !rec.crc_ok)
+            sb.error($sformatf("first record after the hunt is SEQ %0d %s", rec.seq,
+                               record_text(rec)));
+          if (rec.seq < 14) sb.error("the window was not applied");
+        end
+      end
+      if (!sb.saw_hunt_expired) sb.error("HUNT_EXPIRED never seen");
+      if (sb.lock_losses != 1) sb.error("lock loss count");
+    endfunction
+  endclass
+
   // The last header byte of a false frame is the first byte of the real sync
   // that follows, so the second tracker must look from the beat after the
   // false sync. Only the 8-bit bus can split a word this way.

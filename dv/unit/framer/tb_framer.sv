@@ -155,6 +155,7 @@ module tb_framer;
     sc_held_frame           held;
     sc_held_waiver          held_waiver;
     sc_held_window          held_window;
+    sc_held_back_to_back    back_to_back;
     sc_sync_in_false_header inside_header;
     sc_seq_window_edge      edge_case;
     sc_hunt_limit           limit;
@@ -173,6 +174,12 @@ module tb_framer;
       mon.run();
     join_none
 
+`ifdef FRAMER_HELD_STRESS
+    // Held adoptions with no idle beat between them, kept apart from the
+    // main run because the delay line overflows on them
+    back_to_back = new("held_back_to_back", seed + 29, 6);
+    run(back_to_back);
+`else
     report("crc_reference", check_crc(r));
 
     clean = new("clean_back_to_back", seed + 1, 0);
@@ -235,6 +242,7 @@ module tb_framer;
       random = new($sformatf("random_%0d", k), seed * 1000 + 17 + k, 200);
       run(random);
     end
+`endif
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "framer unit tests failed");

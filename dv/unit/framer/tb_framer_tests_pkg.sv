@@ -591,6 +591,55 @@ package tb_framer_tests_pkg;
     endfunction
   endclass
 
+  // Lock is lost at a boundary whose candidate is in the HUNT window but not
+  // the next SEQ (outer frames 10, 12 and so on), so it starts a provisional frame at once. That frame ends
+  // with a whole real frame of COUNT zero, whose CRC it carries, so the real
+  // frame (9, 11 and so on) is held and adopted at the failed verdict. The sequence repeats
+  // with no idle beat and no hunting beat in between.
+  class sc_held_back_to_back extends scenario;
+    int rounds;
+
+    function new(string test_name, int unsigned seed, int round_count);
+      super.new(test_name, seed);
+      rounds = round_count;
+    endfunction
+
+    virtual function void build();
+      bit [7:0] ref_seq;
+      int       count;
+      add_run(0, 8, 10);
+      ref_seq = 7;
+      count   = 0;
+      while (cfg.payload_beats(0, count) < WINDOW_BEATS) count++;
+      for (int k = 0; k < rounds; k++) begin
+        frame inner;
+        frame outer;
+        int   filler;
+        inner  = make(ref_seq + 8'd2, 1'b1, 1'b1, 1'b0, 0);
+        outer  = make(ref_seq + 8'd3, 1'b1, 1'b1, 1'b0, count);
+        filler = outer.payload.size() - WINDOW_BEATS;
+        for (int b = 0; b < WINDOW_BEATS; b++) outer.payload[filler+b] = inner.beats[b];
+        outer.finish();
+        for (int b = 0; b < WORD_BEATS; b++)
+        outer.beats[outer.length()-WORD_BEATS+b] = inner.beats[inner.length()-WORD_BEATS+b];
+        s.add_frame(outer, r);
+        frames.push_back(outer);
+        inner.start = outer.start + outer.length() - inner.length();
+        frames.push_back(inner);
+        ref_seq = inner.seq;
+      end
+      add_run(ref_seq + 8'd1, 10, 10);
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      if (sb.lock_losses != rounds) sb.error("lock loss count");
+      for (int k = 0; k < rounds; k++) begin
+        sb.expect_record(8'(9 + 2 * k), 1, 1, 1);
+        sb.expect_no_record(8'(10 + 2 * k));
+      end
+    endfunction
+  endclass
+
   // The last header byte of a false frame is the first byte of the real sync
   // that follows, so the second tracker must look from the beat after the
   // false sync. Only the 8-bit bus can split a word this way.

@@ -1,0 +1,2 @@
++define+FRAMER_HELD_STRESS
+-f dv/unit/framer/tb_framer_small.f

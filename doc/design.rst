@@ -155,9 +155,18 @@ provisional frame runs. When a provisional frame fails, the two swap roles,
 so the tracker that found the adopted frame goes on as primary without its
 state being copied.
 
+Both trackers read the framer's open pattern (``pattern_open_q``,
+``pattern_bank_q``) for the bank rule. It takes a provisional frame at its
+accept, so the second tracker checks against the provisional FIRST frame's
+pattern. A held frame enters the pattern only when it is adopted.
+
 A frame that the second tracker passes while the provisional frame runs is
 held (``held_q``). The tracker keeps the frame's descriptor and waits at the
-next boundary under the LOCKED rule. The hold ends at the provisional
+next boundary under the LOCKED rule. The framer gates the header check of
+the tracker in the second role with the HUNT window after the reference
+frame, unless the waiver holds, so the candidate at that boundary must meet
+both rules. One that fails the window returns the tracker to hunting at the
+same beat, where the window rejects it again, and nothing is held. The hold ends at the provisional
 verdict, when the tracker accepts its next frame and when the candidate at
 the boundary fails. When the provisional frame fails with a frame held, or
 while the second tracker passes a frame in the same cycle, the framer loads
@@ -171,8 +180,17 @@ starts inside beats that were already sent with the failed frame. That frame
 cannot be delivered, so the framer adopts it from LOCKED, as it adopts such a
 candidate found while hunting, and it receives an ADOPT record with a
 missing count of zero when it passes. Every adopted record takes its missing
-count from the reference frame when it is made, and the count is unknown
-only when no reference frame exists.
+count from the reference frame when it is made. The count is unknown when no
+reference frame exists or when the HUNT_LIMIT waiver holds at the adoption.
+The record is formed at the tracker's accept, and a waiver that begins
+between the accept and the adoption is added at the adoption.
+
+The waiver (``hunt_expired_q``) runs from reset or the loss of lock and ends
+when the framer is LOCKED again. A failed provisional frame neither restarts
+nor ends it. The register clears one cycle after the framer enters LOCKED, so
+the trackers see it masked by the lock state. Otherwise a boundary that fails
+in the first cycle after a held frame is adopted would hunt under a stale
+waiver.
 
 The delay line and the output stage sit in ``sw_frame_line``. The line holds
 eight entries on the 32-bit bus and 16 on the 8-bit bus. Every adopted
@@ -180,6 +198,17 @@ record that must wait for a verdict costs one or two cycles in which no
 entry leaves. To take that backlog out again, a gap at the head of the line
 leaves together with the entry behind it, which happens while the framer
 hunts or tracks an adopted frame.
+
+The backlog is not always taken out. When lock is lost at a boundary whose
+candidate passes the HUNT rules, the provisional frame starts at that beat
+and no hunting beat leaves a gap. If that frame fails and ends on the last
+beat of a real frame that the second tracker passed, the held frame is
+adopted and the line stops for two cycles. The input can repeat this with no
+idle beat in between, and every round adds two entries, so no depth is
+enough. The ``framer_stress`` unit runs (``make test``) overflow the line
+on both builds. Taking the backlog out needs an ADOPT record that can share
+a cycle with a beat, which the sequencer does not accept, so the overflow
+stays listed as a known issue.
 
 3.2 Sequencer queues
 --------------------

@@ -210,6 +210,7 @@ module sw_framer #(
 
   logic            waived;
   logic     [ 7:0] window_diff;
+  logic            in_window_q;
   logic            window_ok;
   logic     [ 1:0] trk_header_ok;
   logic     [ 1:0] cmd_idle;
@@ -235,10 +236,18 @@ module sw_framer #(
 
   // The second tracker's header check always holds the HUNT window, also at
   // the boundary after a held frame, so that a held frame's missing count
-  // cannot wrap. A hunting tracker applies the same window itself.
-  assign window_diff = s3_header_q.seq - ref_seq_q;
-  assign window_ok = !ref_valid_q || waived ||
-      ((window_diff != '0) && (window_diff <= seq_window));
+  // cannot wrap. A hunting tracker applies the same window itself. The
+  // compare is made from stage 2 to keep it off the accept path, which is
+  // safe because the reference frame never changes during a provisional
+  // frame or in the cycle before one starts.
+  assign window_diff = s2_header_q.seq - ref_seq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_window_q <= 1'b0;
+    else in_window_q <= (window_diff != '0) && (window_diff <= seq_window);
+  end
+
+  assign window_ok = !ref_valid_q || waived || in_window_q;
 
   for (genvar t = 0; t < 2; t++) begin : g_tracker
     assign trk_header_ok[t] = s3_header_ok_q && ((1'(t) == prim_q) || window_ok);
@@ -831,6 +840,9 @@ module sw_framer #(
   assert property (@(posedge clk) disable iff (!rst_n)
     s3_valid_q && s_accept && ref_valid_q && !waived |->
     (s3_header_q.seq - ref_seq_q) inside {[8'd1 : seq_window]});
+  a_reference_still_in_provisional :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fstate_q == F_PROV |-> $stable(ref_seq_q) && $stable(ref_valid_q));
   a_no_waiver_locked :
   assert property (@(posedge clk) disable iff (!rst_n)
     (fstate_q == F_LOCKED) && s3_valid_q && trk_accept_hunt[prim_q] |->

@@ -166,9 +166,12 @@ next boundary under the LOCKED rule. The framer gates the header check of
 the tracker in the second role with the HUNT window after the reference
 frame, unless the waiver holds, so the candidate at that boundary must meet
 both rules. One that fails the window returns the tracker to hunting at the
-same beat, where the window rejects it again, and nothing is held. The hold ends at the provisional
-verdict, when the tracker accepts its next frame and when the candidate at
-the boundary fails. When the provisional frame fails with a frame held, or
+same beat, where the window rejects it again, and nothing is held. The
+window compare is registered from stage 2 to keep it off the accept path.
+This is safe because the reference frame does not change while a
+provisional frame runs or in the cycle before it starts. The hold ends at
+the provisional verdict, when the tracker accepts its next frame and when
+the candidate at the boundary fails. When the provisional frame fails with a frame held, or
 while the second tracker passes a frame in the same cycle, the framer loads
 the reference frame from that frame and goes to LOCKED at its boundary. The
 ADOPT record rides on the failed frame's last beat in the delay line and
@@ -206,9 +209,10 @@ beat of a real frame that the second tracker passed, the held frame is
 adopted and the line stops for two cycles. The input can repeat this with no
 idle beat in between, and every round adds two entries, so no depth is
 enough. The ``framer_stress`` unit runs (``make test``) overflow the line
-on both builds. Taking the backlog out needs an ADOPT record that can share
-a cycle with a beat, which the sequencer does not accept, so the overflow
-stays listed as a known issue.
+on both builds, and on the 32-bit bus an ADOPT record is first overwritten
+while the one before it still waits. Taking the backlog out needs a framer
+output that can carry an ADOPT record in a cycle with a beat, which the
+sequencer does not accept, so the overflow stays a known issue.
 
 3.2 Sequencer queues
 --------------------

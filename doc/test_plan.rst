@@ -31,6 +31,10 @@ for each build unless the table says otherwise.
    * - ``framer``
      - ``tb_framer``
      - ``sw_framer``, ``sw_delin``, ``sw_frame_line``, ``sw_crc32c``
+   * - ``framer_stress``
+     - ``tb_framer``
+     - The same, with only the held adoptions back to back, which overflow
+       the delay line (a known failure)
    * - ``seq``
      - ``tb_seq``
      - ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``, ``sw_seq_unload``,

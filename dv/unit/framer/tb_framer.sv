@@ -216,6 +216,8 @@ module tb_framer;
     run(held_waiver);
     held_waiver = new("held_waiver_at_verdict", seed + 26, WAIVER_AT_VERDICT);
     run(held_waiver);
+    held_waiver = new("held_waiver_locked_again", seed + 30, WAIVER_LOCKED_AGAIN);
+    run(held_waiver);
     held_window = new("held_boundary_outside_window", seed + 27, WINDOW_REJECTED);
     run(held_window);
     held_window = new("held_boundary_window_waived", seed + 28, WINDOW_WAIVED);

@@ -486,10 +486,14 @@ package tb_framer_tests_pkg;
   // missing count, although a reference frame exists. The layout is that of
   // HELD_SAME. The limit expires before the provisional frame is accepted
   // (BEFORE_ACCEPT), or after frame 9's header passes in the second tracker
-  // and before the provisional verdict (AT_VERDICT).
+  // and before the provisional verdict (AT_VERDICT). In LOCKED_AGAIN the
+  // false frame ends so that the header after frame 9 is checked in the
+  // first cycle of LOCKED. That frame has SEQ 100, outside the window, and
+  // must not be taken under the waiver that ended with the adoption.
   typedef enum int {
     WAIVER_BEFORE_ACCEPT,
-    WAIVER_AT_VERDICT
+    WAIVER_AT_VERDICT,
+    WAIVER_LOCKED_AGAIN
   } waiver_e;
 
   class sc_held_waiver extends scenario;
@@ -506,24 +510,39 @@ package tb_framer_tests_pkg;
       add_run(0, 8, 10);
       hit    = make(8, 1'b1, 1'b1, 1'b0, 10);
       length = hit.length();
-      plant_ending(hit, 2 * length - 1, 8'd9, 1'b1, 1'b0);
-      s.add_frame(hit, r);
-      frames.push_back(hit);
-      add_run(9, 10, 10);
+      if (kind == WAIVER_LOCKED_AGAIN) begin
+        plant_ending(hit, 2 * length + WINDOW_BEATS - 2, 8'd9, 1'b1, 1'b0);
+        s.add_frame(hit, r);
+        frames.push_back(hit);
+        void'(add(9, 1'b1, 1'b1, 1'b0, 10));
+        void'(add(100, 1'b1, 1'b1, 1'b0, 10));
+        add_run(101, 8, 10);
+      end else begin
+        plant_ending(hit, 2 * length - 1, 8'd9, 1'b1, 1'b0);
+        s.add_frame(hit, r);
+        frames.push_back(hit);
+        add_run(9, 10, 10);
+      end
       s.burst(r, hit.start, WORD_BEATS);
       // Cycles from the loss of lock: frame 9 is accepted after about one
       // frame length and the provisional verdict comes after two
-      if (kind == WAIVER_BEFORE_ACCEPT) cfg.hunt_limit = 2;
+      if (kind != WAIVER_AT_VERDICT) cfg.hunt_limit = 2;
       else cfg.hunt_limit = length + (length - WINDOW_BEATS) / 2 - 1;
     endfunction
 
     virtual function void check(scoreboard sb, framer_model m);
       sb.expect_no_record(8);
       sb.expect_record(9, 1, 1, -1);
-      sb.expect_record(10, 1, 0, 0);
       if (!sb.saw_hunt_expired) sb.error("HUNT_EXPIRED never seen");
-      if (sb.lock_losses != 1) sb.error("lock loss count");
-      sb.expect_each_once(9, 8'(frames[$].seq));
+      if (kind == WAIVER_LOCKED_AGAIN) begin
+        sb.expect_no_record(100);
+        sb.expect_record(101, 1, 0, -1);
+        if (sb.lock_losses != 2) sb.error("lock loss count");
+      end else begin
+        sb.expect_record(10, 1, 0, 0);
+        if (sb.lock_losses != 1) sb.error("lock loss count");
+        sb.expect_each_once(9, 8'(frames[$].seq));
+      end
     endfunction
   endclass
 

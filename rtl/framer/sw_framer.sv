@@ -841,8 +841,11 @@ module sw_framer #(
     s3_valid_q && s_accept && ref_valid_q && !waived |->
     (s3_header_q.seq - ref_seq_q) inside {[8'd1 : seq_window]});
   a_reference_still_in_provisional :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fstate_q == F_PROV |-> $stable(ref_seq_q) && $stable(ref_valid_q));
+  assert property (@(posedge clk) disable iff (!rst_n) fstate_q == F_PROV |-> $stable(
+      ref_seq_q
+  ) && $stable(
+      ref_valid_q
+  ));
   a_no_waiver_locked :
   assert property (@(posedge clk) disable iff (!rst_n)
     (fstate_q == F_LOCKED) && s3_valid_q && trk_accept_hunt[prim_q] |->

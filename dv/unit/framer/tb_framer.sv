@@ -153,6 +153,9 @@ module tb_framer;
     sc_crc_and_sync         crc_sync;
     sc_false_frame_span     span;
     sc_held_frame           held;
+    sc_held_waiver          held_waiver;
+    sc_held_window          held_window;
+    sc_held_back_to_back    back_to_back;
     sc_sync_in_false_header inside_header;
     sc_seq_window_edge      edge_case;
     sc_hunt_limit           limit;
@@ -171,6 +174,12 @@ module tb_framer;
       mon.run();
     join_none
 
+`ifdef FRAMER_HELD_STRESS
+    // Held adoptions with no idle beat between them, kept apart from the
+    // main run because the delay line overflows on them
+    back_to_back = new("held_back_to_back", seed + 29, 6);
+    run(back_to_back);
+`else
     report("crc_reference", check_crc(r));
 
     clean = new("clean_back_to_back", seed + 1, 0);
@@ -203,6 +212,16 @@ module tb_framer;
     run(held);
     held = new("held_frame_boundary_fails", seed + 24, HELD_BOUNDARY_FAIL);
     run(held);
+    held_waiver = new("held_waiver_before_accept", seed + 25, WAIVER_BEFORE_ACCEPT);
+    run(held_waiver);
+    held_waiver = new("held_waiver_at_verdict", seed + 26, WAIVER_AT_VERDICT);
+    run(held_waiver);
+    held_waiver = new("held_waiver_locked_again", seed + 30, WAIVER_LOCKED_AGAIN);
+    run(held_waiver);
+    held_window = new("held_boundary_outside_window", seed + 27, WINDOW_REJECTED);
+    run(held_window);
+    held_window = new("held_boundary_window_waived", seed + 28, WINDOW_WAIVED);
+    run(held_window);
     if (WORD_BEATS > 1) begin
       inside_header = new("sync_inside_false_header", seed + 19);
       run(inside_header);
@@ -225,6 +244,7 @@ module tb_framer;
       random = new($sformatf("random_%0d", k), seed * 1000 + 17 + k, 200);
       run(random);
     end
+`endif
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "framer unit tests failed");

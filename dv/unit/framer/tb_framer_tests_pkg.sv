@@ -482,6 +482,183 @@ package tb_framer_tests_pkg;
     endfunction
   endclass
 
+  // A held frame adopted while the HUNT_LIMIT waiver holds has an unknown
+  // missing count, although a reference frame exists. The layout is that of
+  // HELD_SAME. The limit expires before the provisional frame is accepted
+  // (BEFORE_ACCEPT), or after frame 9's header passes in the second tracker
+  // and before the provisional verdict (AT_VERDICT). In LOCKED_AGAIN the
+  // false frame ends so that the header after frame 9 is checked in the
+  // first cycle of LOCKED. That frame has SEQ 100, outside the window, and
+  // must not be taken under the waiver that ended with the adoption.
+  typedef enum int {
+    WAIVER_BEFORE_ACCEPT,
+    WAIVER_AT_VERDICT,
+    WAIVER_LOCKED_AGAIN
+  } waiver_e;
+
+  class sc_held_waiver extends scenario;
+    waiver_e kind;
+
+    function new(string test_name, int unsigned seed, waiver_e waiver_kind);
+      super.new(test_name, seed);
+      kind = waiver_kind;
+    endfunction
+
+    virtual function void build();
+      frame hit;
+      int   length;
+      add_run(0, 8, 10);
+      hit    = make(8, 1'b1, 1'b1, 1'b0, 10);
+      length = hit.length();
+      if (kind == WAIVER_LOCKED_AGAIN) begin
+        plant_ending(hit, 2 * length + WINDOW_BEATS - 2, 8'd9, 1'b1, 1'b0);
+        s.add_frame(hit, r);
+        frames.push_back(hit);
+        void'(add(9, 1'b1, 1'b1, 1'b0, 10));
+        void'(add(100, 1'b1, 1'b1, 1'b0, 10));
+        add_run(101, 8, 10);
+      end else begin
+        plant_ending(hit, 2 * length - 1, 8'd9, 1'b1, 1'b0);
+        s.add_frame(hit, r);
+        frames.push_back(hit);
+        add_run(9, 10, 10);
+      end
+      s.burst(r, hit.start, WORD_BEATS);
+      // Cycles from the loss of lock: frame 9 is accepted after about one
+      // frame length and the provisional verdict comes after two
+      if (kind != WAIVER_AT_VERDICT) cfg.hunt_limit = 2;
+      else cfg.hunt_limit = length + (length - WINDOW_BEATS) / 2 - 1;
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      sb.expect_no_record(8);
+      sb.expect_record(9, 1, 1, -1);
+      if (!sb.saw_hunt_expired) sb.error("HUNT_EXPIRED never seen");
+      if (kind == WAIVER_LOCKED_AGAIN) begin
+        sb.expect_no_record(100);
+        sb.expect_record(101, 1, 0, -1);
+        if (sb.lock_losses != 2) sb.error("lock loss count");
+      end else begin
+        sb.expect_record(10, 1, 0, 0);
+        if (sb.lock_losses != 1) sb.error("lock loss count");
+        sb.expect_each_once(9, 8'(frames[$].seq));
+      end
+    endfunction
+  endclass
+
+  // A provisional frame that spans frames 9 to 11 with SEQ_WINDOW at 2 after
+  // reference frame 7. The second tracker passes frame 9, but frame 10 at its
+  // boundary lies outside the window, so nothing is held at the verdict and
+  // lock returns only once HUNT_LIMIT has expired (REJECTED). While the
+  // waiver holds, the window is not applied and frame 11 is adopted with an
+  // unknown missing count (WAIVED).
+  typedef enum int {
+    WINDOW_REJECTED,
+    WINDOW_WAIVED
+  } window_e;
+
+  class sc_held_window extends scenario;
+    window_e kind;
+
+    function new(string test_name, int unsigned seed, window_e window_kind);
+      super.new(test_name, seed);
+      kind = window_kind;
+    endfunction
+
+    virtual function void build();
+      frame hit;
+      int   length;
+      int   short_length;
+      cfg.seq_window = 2;
+      add_run(0, 8, 10);
+      hit    = make(8, 1'b1, 1'b1, 1'b0, 10);
+      length = hit.length();
+      short_length = make(9, 1'b1, 1'b1, 1'b0, 3).length();
+      plant_ending(hit, length + 3 * short_length - 1, 8'd9, 1'b1, 1'b0);
+      s.add_frame(hit, r);
+      frames.push_back(hit);
+      add_run(9, 12, 3);
+      s.burst(r, hit.start, WORD_BEATS);
+      if (kind == WINDOW_WAIVED) cfg.hunt_limit = 2;
+      else cfg.hunt_limit = length + 5 * short_length;
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      int relock;
+      for (bit [7:0] q = 8; q <= 10; q++) sb.expect_no_record(q);
+      if (kind == WINDOW_WAIVED) begin
+        sb.expect_record(11, 1, 1, -1);
+        sb.expect_record(12, 1, 0, 0);
+      end else begin
+        sb.expect_no_record(11);
+        relock = -1;
+        foreach (sb.got.records[i])
+        if (relock < 0 && sb.got.records[i].seq > 11) relock = i;
+        if (relock < 0) begin
+          sb.error("lock did not return");
+        end else begin
+          frecord_t rec;
+          rec = sb.got.records[relock];
+          if (!rec.miss_unknown || rec.adopt || !rec.crc_ok)
+            sb.error($sformatf("first record after the hunt is SEQ %0d %s", rec.seq,
+                               record_text(rec)));
+          if (rec.seq < 14) sb.error("the window was not applied");
+        end
+      end
+      if (!sb.saw_hunt_expired) sb.error("HUNT_EXPIRED never seen");
+      if (sb.lock_losses != 1) sb.error("lock loss count");
+    endfunction
+  endclass
+
+  // Lock is lost at a boundary whose candidate is in the HUNT window but not
+  // the next SEQ (outer frames 10, 12 and so on), so it starts a provisional frame at once. That frame ends
+  // with a whole real frame of COUNT zero, whose CRC it carries, so the real
+  // frame (9, 11 and so on) is held and adopted at the failed verdict. The sequence repeats
+  // with no idle beat and no hunting beat in between.
+  class sc_held_back_to_back extends scenario;
+    int rounds;
+
+    function new(string test_name, int unsigned seed, int round_count);
+      super.new(test_name, seed);
+      rounds = round_count;
+    endfunction
+
+    virtual function void build();
+      bit [7:0] ref_seq;
+      int       count;
+      add_run(0, 8, 10);
+      ref_seq = 7;
+      count   = 0;
+      while (cfg.payload_beats(0, count) < WINDOW_BEATS) count++;
+      for (int k = 0; k < rounds; k++) begin
+        frame inner;
+        frame outer;
+        int   filler;
+        inner  = make(ref_seq + 8'd2, 1'b1, 1'b1, 1'b0, 0);
+        outer  = make(ref_seq + 8'd3, 1'b1, 1'b1, 1'b0, count);
+        filler = outer.payload.size() - WINDOW_BEATS;
+        for (int b = 0; b < WINDOW_BEATS; b++) outer.payload[filler+b] = inner.beats[b];
+        outer.finish();
+        for (int b = 0; b < WORD_BEATS; b++)
+        outer.beats[outer.length()-WORD_BEATS+b] = inner.beats[inner.length()-WORD_BEATS+b];
+        s.add_frame(outer, r);
+        frames.push_back(outer);
+        inner.start = outer.start + outer.length() - inner.length();
+        frames.push_back(inner);
+        ref_seq = inner.seq;
+      end
+      add_run(ref_seq + 8'd1, 10, 10);
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      if (sb.lock_losses != rounds) sb.error("lock loss count");
+      for (int k = 0; k < rounds; k++) begin
+        sb.expect_record(8'(9 + 2 * k), 1, 1, 1);
+        sb.expect_no_record(8'(10 + 2 * k));
+      end
+    endfunction
+  endclass
+
   // The last header byte of a false frame is the first byte of the real sync
   // that follows, so the second tracker must look from the beat after the
   // false sync. Only the 8-bit bus can split a word this way.

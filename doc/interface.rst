@@ -503,7 +503,13 @@ the framer continues in LOCKED. When it fails its CRC, it gets no record and
 the framer hunts from the beat after that frame's last beat. No second
 tracker runs while an adopted frame runs. A held frame that is adopted has already passed, so it
 receives its ADOPT record at the provisional verdict, and the framer
-continues in LOCKED at the sync word the second tracker expects.
+continues in LOCKED at the sync word the second tracker expects. Its record
+holds the framer's output back by two cycles, which the output makes up at
+idle input cycles and at beats examined while hunting. A held frame is
+adopted only when the output has made up the delay of every earlier adoption.
+Otherwise the framer hunts as if no frame were held, and the held frame is
+counted as missing in the next record. This happens only when adoptions of
+held frames follow one another with no idle cycle or hunt between them.
 
 The beats of a failed provisional frame have already left the framer as that
 frame's payload and CRC. A frame whose sync word begins inside the failed
@@ -768,7 +774,7 @@ entered at ``pkt_in``:
 P is the widest packet of the frames in flight, so a beat that follows a
 frame of a wider bank waits for that bank's packets. After a frame record
 with ADOPT set, beats can leave up to two cycles later than D_IO until the
-input next idles or the framer next hunts. The table gives D_0 and
+input next idles or the framer next hunts (section 6.4). The table gives D_0 and
 the bound at P_MAX, which holds for every mix of banks.
 
 .. list-table::

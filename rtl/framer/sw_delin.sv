@@ -31,6 +31,7 @@ module sw_delin #(
     input  logic                                   cmd_idle,
     input  logic                                   cmd_shadow,
     input  logic                                   cmd_boundary,
+    input  logic                                   cmd_hunt,
     output logic                                   idle,
     output logic                                   in_frame,
     output logic                                   accept,
@@ -197,6 +198,8 @@ module sw_delin #(
     end else if (cmd_boundary) begin
       state_d = ST_BOUNDARY;
       fresh_d = '0;
+    end else if (cmd_hunt) begin
+      state_d = ST_HUNT;
     end
   end
 
@@ -259,7 +262,7 @@ module sw_delin #(
 `ifndef SYNTHESIS
   a_cmd_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {cmd_idle, cmd_shadow, cmd_boundary}
+      {cmd_idle, cmd_shadow, cmd_boundary, cmd_hunt}
   ));
   a_body_has_beats :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == ST_BODY |-> remain_q != '0);
@@ -269,6 +272,8 @@ module sw_delin #(
   a_accept_from_search :
   assert property (@(posedge clk) disable iff (!rst_n)
     accept |-> beat_valid && state_q inside {ST_HUNT, ST_BOUNDARY});
+  a_hunt_from_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_hunt |-> state_q == ST_BOUNDARY && !accept);
   a_end_in_body :
   assert property (@(posedge clk) disable iff (!rst_n) frame_end |-> state_q == ST_BODY);
 `endif

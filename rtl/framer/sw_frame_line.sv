@@ -30,12 +30,13 @@ module sw_frame_line #(
     output fstream_t                       out,
     output logic                           out_bank,
     output logic                           adopt_pending,
-    output logic                           adopt_bank
+    output logic                           adopt_bank,
+    output logic                           settled
 );
 
   import sw_pkg::*;
 
-  // Room for the stalls of two adopted records on the 32-bit bus
+  // Room for the window and the stall of one adopted record
   localparam int unsigned DEPTH = (WINDOW_BEATS < 4) ? 8 : 2 * WINDOW_BEATS;
   localparam int unsigned PTR_W = $clog2(DEPTH);
 
@@ -216,6 +217,9 @@ module sw_frame_line #(
   assign adopt_pending = adopt_pending_q;
   assign adopt_bank    = adopt_desc_q.bank;
 
+  // No stall of an earlier adopted record is left to make up
+  assign settled       = (occupancy <= (PTR_W + 1)'(WINDOW_BEATS)) && !adopt_pending_q;
+
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
@@ -245,6 +249,9 @@ module sw_frame_line #(
 
   a_line_room :
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= (PTR_W + 1)'(DEPTH - 1));
+  a_line_gated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    occupancy <= (PTR_W + 1)'(WINDOW_BEATS + 2));
   a_pending_in_line :
   assert property (@(posedge clk) disable iff (!rst_n) (PTR_W + 1)'(pending) <= occupancy);
   a_desc_free :

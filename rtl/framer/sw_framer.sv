@@ -216,6 +216,7 @@ module sw_framer #(
   logic     [ 1:0] cmd_idle;
   logic     [ 1:0] cmd_shadow;
   logic     [ 1:0] cmd_boundary;
+  logic     [ 1:0] cmd_hunt;
   logic     [ 1:0] trk_idle;
   logic     [ 1:0] trk_in_frame;
   logic     [ 1:0] trk_accept;
@@ -278,6 +279,7 @@ module sw_framer #(
         .cmd_idle     (cmd_idle[t]),
         .cmd_shadow   (cmd_shadow[t]),
         .cmd_boundary (cmd_boundary[t]),
+        .cmd_hunt     (cmd_hunt[t]),
         .idle         (trk_idle[t]),
         .in_frame     (trk_in_frame[t]),
         .accept       (trk_accept[t]),
@@ -355,6 +357,8 @@ module sw_framer #(
   logic               s_cmd_idle;
   logic               s_cmd_shadow;
   logic               s_cmd_boundary;
+  logic               s_cmd_hunt;
+  logic               line_settled;
   logic               lock_loss;
   logic               header_reject;
 
@@ -372,6 +376,7 @@ module sw_framer #(
     s_cmd_idle        = 1'b0;
     s_cmd_shadow      = 1'b0;
     s_cmd_boundary    = 1'b0;
+    s_cmd_hunt        = 1'b0;
     lock_loss         = 1'b0;
     header_reject     = 1'b0;
 
@@ -403,7 +408,13 @@ module sw_framer #(
             end else begin
               swap       = 1'b1;
               p_cmd_idle = 1'b1;
-              if (s_accept || (s_in_frame && !s_frame_end)) begin
+              // An adoption waits until the line has made up the stall of
+              // every earlier record, because back-to-back records would
+              // overflow it. The second tracker then hunts on from its place.
+              if (!line_settled) begin
+                s_cmd_hunt = held_q && !s_boundary_fail && !s_accept;
+                fstate_d   = F_HUNT;
+              end else if (s_accept || (s_in_frame && !s_frame_end)) begin
                 adopt_accept      = 1'b1;
                 adopt_accept_bank = s_accept ? s_accept_bank : s_frame_desc.bank;
                 fstate_d          = F_ADOPT;
@@ -468,11 +479,13 @@ module sw_framer #(
     cmd_idle             = '0;
     cmd_shadow           = '0;
     cmd_boundary         = '0;
+    cmd_hunt             = '0;
     cmd_idle[prim_q]     = p_cmd_idle;
     cmd_boundary[prim_q] = p_cmd_boundary;
     cmd_idle[shadow]     = s_cmd_idle;
     cmd_shadow[shadow]   = s_cmd_shadow;
     cmd_boundary[shadow] = s_cmd_boundary;
+    cmd_hunt[shadow]     = s_cmd_hunt;
   end
 
   // Frame passed by the second tracker, waiting for the provisional verdict.
@@ -665,7 +678,8 @@ module sw_framer #(
       .out           (out),
       .out_bank      (out_bank),
       .adopt_pending (adopt_pending),
-      .adopt_bank    (adopt_bank)
+      .adopt_bank    (adopt_bank),
+      .settled       (line_settled)
   );
 
   // --------------------------------------------------------------------------

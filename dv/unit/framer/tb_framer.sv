@@ -156,6 +156,7 @@ module tb_framer;
     sc_held_waiver          held_waiver;
     sc_held_window          held_window;
     sc_held_back_to_back    back_to_back;
+    sc_held_gate_reopens    reopens;
     sc_sync_in_false_header inside_header;
     sc_seq_window_edge      edge_case;
     sc_hunt_limit           limit;
@@ -175,9 +176,10 @@ module tb_framer;
     join_none
 
 `ifdef FRAMER_HELD_STRESS
-    // Held adoptions with no idle beat between them, kept apart from the
-    // main run because the delay line overflows on them
+    // Held adoptions with no idle beat between them
     back_to_back = new("held_back_to_back", seed + 29, 6);
+    run(back_to_back);
+    back_to_back = new("held_back_to_back_long", seed + 31, 24);
     run(back_to_back);
 `else
     report("crc_reference", check_crc(r));
@@ -222,6 +224,10 @@ module tb_framer;
     run(held_window);
     held_window = new("held_boundary_window_waived", seed + 28, WINDOW_WAIVED);
     run(held_window);
+    reopens = new("held_gate_one_idle", seed + 32, 1);
+    run(reopens);
+    reopens = new("held_gate_reopens", seed + 33, 2);
+    run(reopens);
     if (WORD_BEATS > 1) begin
       inside_header = new("sync_inside_false_header", seed + 19);
       run(inside_header);

@@ -354,6 +354,11 @@ package tb_framer_pkg;
     mode_e          mode;
     int             relock_beat    [$];
 
+    // Output stall left by the last adoption at a provisional verdict
+    bit             sent           [];
+    int             stall_from;
+    int             stall;
+
     bit             ref_valid;
     bit       [7:0] ref_seq;
     bit       [7:0] next_seq;
@@ -369,6 +374,27 @@ package tb_framer_pkg;
         cyc.push_back(s.beat_item[i]);
       end
       n = b.size();
+      sent = new[n];
+    endfunction
+
+    // The line makes up a cycle of stall at every idle input cycle and for
+    // every two beats, rounded up, of a run that leaves as gaps, that is,
+    // neither as output beats nor as a record
+    function bit settled(int e);
+      int made_up;
+      int run;
+      if (stall_from < 0) return 1;
+      made_up = (cyc[e] - cyc[stall_from]) - (e - stall_from);
+      run = 0;
+      for (int i = stall_from + 1; i <= e + 1; i++) begin
+        if (i <= e && !sent[i]) begin
+          run++;
+        end else begin
+          made_up += (run + 1) / 2;
+          run = 0;
+        end
+      end
+      return made_up >= stall;
     endfunction
 
     function bit [31:0] word_at(int i);
@@ -503,6 +529,7 @@ package tb_framer_pkg;
           desc: '0,
           crc_ok: 0
       };
+      sent[i] = 1;
       if (pos < WORD_BEATS) e.beat_kind = SW_KIND_SYNC;
       else if (pos < WINDOW_BEATS) e.beat_kind = SW_KIND_HEADER;
       else if (pos >= len - WORD_BEATS) e.beat_kind = SW_KIND_CRC;
@@ -560,6 +587,8 @@ package tb_framer_pkg;
       hunt_start     = 0;
       lock_losses    = 0;
       header_rejects = 0;
+      stall_from     = -1;
+      stall          = 0;
 
       forever begin
         case (mode)
@@ -652,14 +681,24 @@ package tb_framer_pkg;
               hunting   = 0;
               mode      = M_LOCKED;
               relock_beat.push_back(e);
+            end else if (!settled(e)) begin
+              // Hunts on as if nothing were held
+              hunt_from = (shadow_hit >= 0) ? shadow_hit + frame_length(shadow_hit) : shadow_from;
+              fence     = e;
             end else if (shadow_hit >= 0) begin
+              // Its record waits a cycle behind this verdict
+              stall_from = e;
+              stall      = 1;
               accepts.push_back(shadow_desc.bank);
               adopt_at     = shadow_hit;
               adopt_desc   = shadow_desc;
               adopt_waived = expired(e);
               mode         = M_ADOPT;
             end else if (held >= 0) begin
-              // Adopted at the verdict, locked at the boundary after it
+              // Adopted at the verdict, locked at the boundary after it. Its
+              // record rides on the verdict and stalls the line two cycles.
+              stall_from = e;
+              stall      = 2;
               adopt_record(held_desc, expired(e));
               boundary = held + frame_length(held);
               fence    = e;
@@ -712,6 +751,7 @@ package tb_framer_pkg;
             e   = adopt_at + len - 1;
             if (e >= n) return;
             if (frame_crc_ok(adopt_at, len)) begin
+              sent[e] = 1;
               adopt_record(adopt_desc, adopt_waived);
               boundary = e + 1;
               hunting  = 0;

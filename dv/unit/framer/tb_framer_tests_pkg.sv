@@ -611,16 +611,24 @@ package tb_framer_tests_pkg;
   endclass
 
   // Lock is lost at a boundary whose candidate is in the HUNT window but not
-  // the next SEQ (outer frames 10, 12 and so on), so it starts a provisional frame at once. That frame ends
-  // with a whole real frame of COUNT zero, whose CRC it carries, so the real
-  // frame (9, 11 and so on) is held and adopted at the failed verdict. The sequence repeats
-  // with no idle beat and no hunting beat in between.
+  // the next SEQ (outer frames 10, 12 and so on), so it starts a provisional
+  // frame at once. That frame ends with a whole real frame of COUNT zero,
+  // whose CRC it carries, so the real frame (9, 11 and so on) is held. The
+  // first is adopted at the failed verdict. Its record stalls the output two
+  // cycles, and with no idle beat or hunting beat after it the next held
+  // frame is not adopted. Idle cycles can be put ahead of one round.
   class sc_held_back_to_back extends scenario;
     int rounds;
+    int idle_round;
+    int idle_cycles;
+    int last_seq;
 
-    function new(string test_name, int unsigned seed, int round_count);
+    function new(string test_name, int unsigned seed, int round_count, int idle_before = -1,
+                 int idle_count = 0);
       super.new(test_name, seed);
-      rounds = round_count;
+      rounds      = round_count;
+      idle_round  = idle_before;
+      idle_cycles = idle_count;
     endfunction
 
     virtual function void build();
@@ -634,6 +642,7 @@ package tb_framer_tests_pkg;
         frame inner;
         frame outer;
         int   filler;
+        if (k == idle_round) s.idle(idle_cycles);
         inner  = make(ref_seq + 8'd2, 1'b1, 1'b1, 1'b0, 0);
         outer  = make(ref_seq + 8'd3, 1'b1, 1'b1, 1'b0, count);
         filler = outer.payload.size() - WINDOW_BEATS;
@@ -648,14 +657,34 @@ package tb_framer_tests_pkg;
         ref_seq = inner.seq;
       end
       add_run(ref_seq + 8'd1, 10, 10);
+      last_seq = ref_seq + 10;
     endfunction
 
     virtual function void check(scoreboard sb, framer_model m);
-      if (sb.lock_losses != rounds) sb.error("lock loss count");
+      sb.expect_record(9, 1, 1, 1);
+      sb.expect_no_record(11);
       for (int k = 0; k < rounds; k++) begin
-        sb.expect_record(8'(9 + 2 * k), 1, 1, 1);
-        sb.expect_no_record(8'(10 + 2 * k));
+        int i;
+        if (k < rounds - 1) sb.expect_no_record(8'(10 + 2 * k));
+        i = sb.record_index(8'(9 + 2 * k));
+        if (i >= 0 && !sb.got.records[i].crc_ok) sb.error($sformatf("SEQ %0d failed", 9 + 2 * k));
       end
+      sb.expect_each_once(0, 8'(last_seq));
+    endfunction
+  endclass
+
+  // Held frame 9 is adopted and held frame 11 is not, as above. Idle cycles
+  // ahead of the third round make up the stall, so frame 13 is adopted again
+  // when there are at least two of them.
+  class sc_held_gate_reopens extends sc_held_back_to_back;
+    function new(string test_name, int unsigned seed, int idle_count);
+      super.new(test_name, seed, 3, 2, idle_count);
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      super.check(sb, m);
+      if (idle_cycles >= 2) sb.expect_record(13, 1, 1, 3);
+      else sb.expect_no_record(13);
     endfunction
   endclass
 

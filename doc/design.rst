@@ -196,23 +196,38 @@ in the first cycle after a held frame is adopted would hunt under a stale
 waiver.
 
 The delay line and the output stage sit in ``sw_frame_line``. The line holds
-eight entries on the 32-bit bus and 16 on the 8-bit bus. Every adopted
-record that must wait for a verdict costs one or two cycles in which no
-entry leaves. To take that backlog out again, a gap at the head of the line
-leaves together with the entry behind it, which happens while the framer
-hunts or tracks an adopted frame.
+eight entries on the 32-bit bus and 16 on the 8-bit bus. The newest
+``pending_q`` entries are the window that may still become a frame's sync and
+header (at most WINDOW_BEATS - 1 entries, where WINDOW_BEATS is the sync and
+header length in beats). An entry leaves whenever the line holds more than the
+window, so with no stall the occupancy never exceeds WINDOW_BEATS.
 
-The backlog is not always taken out. When lock is lost at a boundary whose
-candidate passes the HUNT rules, the provisional frame starts at that beat
-and no hunting beat leaves a gap. If that frame fails and ends on the last
-beat of a real frame that the second tracker passed, the held frame is
-adopted and the line stops for two cycles. The input can repeat this with no
-idle beat in between, and every round adds two entries, so no depth is
-enough. The ``framer_stress`` unit runs (``make test``) overflow the line
-on both builds, and on the 32-bit bus an ADOPT record is first overwritten
-while the one before it still waits. Taking the backlog out needs a framer
-output that can carry an ADOPT record in a cycle with a beat, which the
-sequencer does not accept, so the overflow stays a known issue.
+An adopted record that must wait for a verdict stops the line while beats
+keep arriving. A held frame's record costs two cycles, and the record of a
+frame in flight at the failed verdict costs one when the frame ends on the
+next beat. A gap at the head of the line leaves together with the entry
+behind it, so every run of gaps takes out one cycle of stall for each two
+gaps, rounded up, and every idle input cycle takes out one. Gaps are beats
+examined while hunting and the beats of adopted frames.
+
+Without a bound, held adoptions could follow one another with no idle beat
+and no hunting beat, each adding two entries. The framer therefore adopts at
+a failed provisional verdict, held frame or frame in flight, only while the
+line is settled. The line is settled when its occupancy is at most
+WINDOW_BEATS and no adopted record waits in the output stage
+(``adopt_pending``). Otherwise the framer hunts as if nothing were held. A
+second tracker inside a frame runs that frame to its end without a record,
+and one that waits at a held frame's boundary hunts on from that beat
+(``cmd_hunt``), under the HUNT rules against the unchanged reference frame.
+The frame that was not adopted is counted as missing in the next record.
+
+The bound follows from the gate. Every stall starts from a settled line, so
+the occupancy is at most WINDOW_BEATS + 2, which is four entries on the
+32-bit bus and ten on the 8-bit bus. The line depth is the next power of two
+above that, as before, because the pointers wrap. ``a_line_gated`` checks the
+bound, ``a_line_room`` the depth and ``a_adopt_desc_free`` that an ADOPT
+record is never overwritten. The ``framer_stress`` unit runs (``make test``)
+repeat held adoptions with no idle beat on both builds and pass with the gate.
 
 3.2 Sequencer queues
 --------------------

@@ -505,11 +505,13 @@ tracker runs while an adopted frame runs. A held frame that is adopted has alrea
 receives its ADOPT record at the provisional verdict, and the framer
 continues in LOCKED at the sync word the second tracker expects. Its record
 holds the framer's output back by two cycles, which the output makes up at
-idle input cycles and at beats examined while hunting. A held frame is
-adopted only when the output has made up the delay of every earlier adoption.
-Otherwise the framer hunts as if no frame were held, and the held frame is
-counted as missing in the next record. This happens only when adoptions of
-held frames follow one another with no idle cycle or hunt between them.
+idle input cycles and at beats examined while hunting. The record of a
+frame that the second tracker is inside at the verdict holds the output back
+by one cycle when that frame ends on the next beat. A frame is adopted at the
+provisional verdict only when the output has made up the delay of every
+earlier adoption. Otherwise the framer hunts as if no frame were held, and
+the frame is counted as missing in the next record. This happens only when
+such adoptions follow one another with no idle cycle or hunt between them.
 
 The beats of a failed provisional frame have already left the framer as that
 frame's payload and CRC. A frame whose sync word begins inside the failed

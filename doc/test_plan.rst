@@ -33,8 +33,9 @@ for each build unless the table says otherwise.
      - ``sw_framer``, ``sw_delin``, ``sw_frame_line``, ``sw_crc32c``
    * - ``framer_stress``
      - ``tb_framer``
-     - The same, with only the held adoptions back to back, which overflow
-       the delay line (a known failure)
+     - The same, with only held adoptions back to back (6 and 24 rounds),
+       where the framer adopts only once the delay line has made up earlier
+       stalls
    * - ``seq``
      - ``tb_seq``
      - ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``, ``sw_seq_unload``,

@@ -181,6 +181,11 @@ module tb_framer;
     run(back_to_back);
     back_to_back = new("held_back_to_back_long", seed + 31, 24);
     run(back_to_back);
+    for (int k = 0; k < 4; k++) begin
+      back_to_back = new($sformatf("held_back_to_back_mixed_%0d", k), seed * 1000 + 34 + k, 60, -1,
+                         0, 1);
+      run(back_to_back);
+    end
 `else
     report("crc_reference", check_crc(r));
 

@@ -622,13 +622,18 @@ package tb_framer_tests_pkg;
     int idle_round;
     int idle_cycles;
     int last_seq;
+    bit mixed;
 
+    // With mixed set, every round draws up to three idle cycles ahead of it
+    // and, half the time, an inner frame that ends one beat after the outer
+    // frame, so that it is still in flight at the failed verdict
     function new(string test_name, int unsigned seed, int round_count, int idle_before = -1,
-                 int idle_count = 0);
+                 int idle_count = 0, bit mixed_rounds = 0);
       super.new(test_name, seed);
       rounds      = round_count;
       idle_round  = idle_before;
       idle_cycles = idle_count;
+      mixed       = mixed_rounds;
     endfunction
 
     virtual function void build();
@@ -641,18 +646,19 @@ package tb_framer_tests_pkg;
       for (int k = 0; k < rounds; k++) begin
         frame inner;
         frame outer;
-        int   filler;
+        int   late;
+        int   overlap;
         if (k == idle_round) s.idle(idle_cycles);
-        inner  = make(ref_seq + 8'd2, 1'b1, 1'b1, 1'b0, 0);
-        outer  = make(ref_seq + 8'd3, 1'b1, 1'b1, 1'b0, count);
-        filler = outer.payload.size() - WINDOW_BEATS;
-        for (int b = 0; b < WINDOW_BEATS; b++) outer.payload[filler+b] = inner.beats[b];
-        outer.finish();
-        for (int b = 0; b < WORD_BEATS; b++)
-        outer.beats[outer.length()-WORD_BEATS+b] = inner.beats[inner.length()-WORD_BEATS+b];
+        if (mixed && r.chance(50)) s.idle(r.range(1, 3));
+        late    = mixed && r.chance(50);
+        inner   = make(ref_seq + 8'd2, 1'b1, 1'b1, 1'b0, 0);
+        outer   = make(ref_seq + 8'd3, 1'b1, 1'b1, 1'b0, count);
+        overlap = inner.length() - late;
+        for (int b = 0; b < overlap; b++) outer.beats[outer.length()-overlap+b] = inner.beats[b];
         s.add_frame(outer, r);
         frames.push_back(outer);
-        inner.start = outer.start + outer.length() - inner.length();
+        if (late) s.beat(inner.beats[inner.length()-1]);
+        inner.start = outer.start + outer.length() - overlap;
         frames.push_back(inner);
         ref_seq = inner.seq;
       end
@@ -661,8 +667,10 @@ package tb_framer_tests_pkg;
     endfunction
 
     virtual function void check(scoreboard sb, framer_model m);
-      sb.expect_record(9, 1, 1, 1);
-      sb.expect_no_record(11);
+      if (!mixed) begin
+        sb.expect_record(9, 1, 1, 1);
+        sb.expect_no_record(11);
+      end
       for (int k = 0; k < rounds; k++) begin
         int i;
         if (k < rounds - 1) sb.expect_no_record(8'(10 + 2 * k));

@@ -205,10 +205,13 @@ window, so with no stall the occupancy never exceeds WINDOW_BEATS.
 An adopted record that must wait for a verdict stops the line while beats
 keep arriving. A held frame's record costs two cycles, and the record of a
 frame in flight at the failed verdict costs one when the frame ends on the
-next beat. A gap at the head of the line leaves together with the entry
-behind it, so every run of gaps takes out one cycle of stall for each two
-gaps, rounded up, and every idle input cycle takes out one. Gaps are beats
-examined while hunting and the beats of adopted frames.
+next beat. The backlog goes out again in two ways while the line holds more
+than the window. An idle input cycle lets an entry leave with none arriving,
+and a gap at the head leaves together with the entry behind it. Gaps are
+beats examined while hunting and the beats of adopted frames. Two gaps next
+to each other leave in one cycle, so a run of gaps takes out at least half
+its length, and a stall that falls while the line waits for the window costs
+nothing.
 
 Without a bound, held adoptions could follow one another with no idle beat
 and no hunting beat, each adding two entries. The framer therefore adopts at
@@ -228,6 +231,10 @@ above that, as before, because the pointers wrap. ``a_line_gated`` checks the
 bound, ``a_line_room`` the depth and ``a_adopt_desc_free`` that an ADOPT
 record is never overwritten. The ``framer_stress`` unit runs (``make test``)
 repeat held adoptions with no idle beat on both builds and pass with the gate.
+The unit testbench's reference model decides each adoption from a cycle
+model of the line, fed with the fate of every beat, so the gate is checked
+against the line as built rather than against a count of idle and hunting
+beats.
 
 3.2 Sequencer queues
 --------------------

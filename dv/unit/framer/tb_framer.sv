@@ -157,6 +157,7 @@ module tb_framer;
     sc_held_window          held_window;
     sc_held_back_to_back    back_to_back;
     sc_held_gate_reopens    reopens;
+    sc_held_gate_hunt       gate_hunt;
     sc_sync_in_false_header inside_header;
     sc_seq_window_edge      edge_case;
     sc_hunt_limit           limit;
@@ -233,6 +234,10 @@ module tb_framer;
     run(reopens);
     reopens = new("held_gate_reopens", seed + 33, 2);
     run(reopens);
+    for (int k = 1; k <= 4; k++) begin
+      gate_hunt = new($sformatf("held_gate_hunt_%0d", k), seed + 40 + k, k);
+      run(gate_hunt);
+    end
     if (WORD_BEATS > 1) begin
       inside_header = new("sync_inside_false_header", seed + 19);
       run(inside_header);

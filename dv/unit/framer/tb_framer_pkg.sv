@@ -330,6 +330,95 @@ package tb_framer_pkg;
   endclass
 
   // --------------------------------------------------------------------------
+  // Delay line occupancy
+  // --------------------------------------------------------------------------
+
+  // Cycle model of the framer's delay line and output stage, fed with the
+  // fate of every beat as the reference model decides it. It answers whether
+  // the line is settled, which decides an adoption at a provisional verdict.
+  // Entries carry their keep flag from the push, which gives the same pops
+  // because a marked entry is always still inside the pending window.
+  class line_model;
+    typedef struct {
+      bit keep;
+      bit eof;
+      bit rec;
+    } entry_t;
+
+    bit     keep      [];
+    bit     eof       [];
+    bit     rec       [];
+    bit     clear     [];
+    int     beat_at   [];
+    entry_t line      [$];
+    int     pending;
+    bit     hold;
+    bit     after;
+    bit     shown;
+    bit     waiting;
+    int     cycle;
+    int     peak;
+
+    function new(int beats, int cycles, int cyc[$]);
+      keep    = new[beats];
+      eof     = new[beats];
+      rec     = new[beats];
+      clear   = new[beats];
+      beat_at = new[cycles];
+      foreach (beat_at[c]) beat_at[c] = -1;
+      foreach (cyc[i]) beat_at[cyc[i]] = i;
+    endfunction
+
+    // One clock edge, as the RTL registers it
+    function void step();
+      int     i;
+      bit     skip;
+      bit     pop;
+      entry_t sel;
+      bit     shown_d;
+      bit     hold_d;
+      bit     after_d;
+      i       = (cycle < beat_at.size()) ? beat_at[cycle] : -1;
+      skip    = line.size() > pending + 1 && !line[0].keep && !line[0].rec;
+      sel     = '{0, 0, 0};
+      if (line.size() > 0) sel = skip ? line[1] : line[0];
+      pop     = line.size() > pending && !(sel.rec && !sel.eof && hold) &&
+          !(after && (sel.keep || sel.rec));
+      hold_d  = 0;
+      after_d = after && hold;
+      shown_d = after && !hold;
+      if (pop) begin
+        if (sel.eof) begin
+          hold_d  = 1;
+          after_d = sel.rec;
+        end else if (sel.rec) begin
+          shown_d = 1;
+        end
+      end
+      if (i >= 0 && rec[i]) waiting = 1;
+      else if (shown) waiting = 0;
+      shown = shown_d;
+      hold  = hold_d;
+      after = after_d;
+      if (skip) void'(line.pop_front());
+      if (pop) void'(line.pop_front());
+      if (i >= 0) begin
+        line.push_back('{keep[i], eof[i], rec[i]});
+        if (clear[i]) pending = 0;
+        else if (pending != WINDOW_BEATS - 1) pending++;
+      end
+      if (line.size() > peak) peak = line.size();
+      cycle++;
+    endfunction
+
+    // State in the cycle that beat e reaches the framer's lock control
+    function bit settled(int e, int at);
+      while (cycle < at) step();
+      return line.size() <= WINDOW_BEATS && !waiting;
+    endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
   // Reference model
   // --------------------------------------------------------------------------
 
@@ -354,10 +443,7 @@ package tb_framer_pkg;
     mode_e          mode;
     int             relock_beat    [$];
 
-    // Output stall left by the last adoption at a provisional verdict
-    bit             sent           [];
-    int             stall_from;
-    int             stall;
+    line_model      lm;
 
     bit             ref_valid;
     bit       [7:0] ref_seq;
@@ -374,27 +460,16 @@ package tb_framer_pkg;
         cyc.push_back(s.beat_item[i]);
       end
       n = b.size();
-      sent = new[n];
+      lm = new(n, s.items.size(), cyc);
     endfunction
 
-    // The line makes up a cycle of stall at every idle input cycle and for
-    // every two beats, rounded up, of a run that leaves as gaps, that is,
-    // neither as output beats nor as a record
     function bit settled(int e);
-      int made_up;
-      int run;
-      if (stall_from < 0) return 1;
-      made_up = (cyc[e] - cyc[stall_from]) - (e - stall_from);
-      run = 0;
-      for (int i = stall_from + 1; i <= e + 1; i++) begin
-        if (i <= e && !sent[i]) begin
-          run++;
-        end else begin
-          made_up += (run + 1) / 2;
-          run = 0;
-        end
-      end
-      return made_up >= stall;
+      return lm.settled(e, cyc[e]);
+    endfunction
+
+    // Beats that the primary tracker takes as body beats, from its accept
+    function void primary_body(int from, int to);
+      for (int i = from; i <= to && i < n; i++) lm.clear[i] = 1;
     endfunction
 
     function bit [31:0] word_at(int i);
@@ -529,7 +604,8 @@ package tb_framer_pkg;
           desc: '0,
           crc_ok: 0
       };
-      sent[i] = 1;
+      lm.keep[i] = 1;
+      lm.eof[i]  = (pos == len - 1);
       if (pos < WORD_BEATS) e.beat_kind = SW_KIND_SYNC;
       else if (pos < WINDOW_BEATS) e.beat_kind = SW_KIND_HEADER;
       else if (pos >= len - WORD_BEATS) e.beat_kind = SW_KIND_CRC;
@@ -545,6 +621,7 @@ package tb_framer_pkg;
       fevent_t e;
       int      len;
       len = frame_length(j);
+      primary_body(j + WINDOW_BEATS - 1, j + len - 1);
       for (int k = 0; k < len; k++) begin
         if (j + k >= n) return 0;
         emit_beat(j + k, k, len, d);
@@ -587,8 +664,6 @@ package tb_framer_pkg;
       hunt_start     = 0;
       lock_losses    = 0;
       header_rejects = 0;
-      stall_from     = -1;
-      stall          = 0;
 
       forever begin
         case (mode)
@@ -681,14 +756,16 @@ package tb_framer_pkg;
               hunting   = 0;
               mode      = M_LOCKED;
               relock_beat.push_back(e);
-            end else if (!settled(e)) begin
+            end else if ((shadow_hit >= 0 || held >= 0) && !settled(e)) begin
               // Hunts on as if nothing were held
-              hunt_from = (shadow_hit >= 0) ? shadow_hit + frame_length(shadow_hit) : shadow_from;
-              fence     = e;
+              if (shadow_hit >= 0) begin
+                hunt_from = shadow_hit + frame_length(shadow_hit);
+                primary_body(e + 1, hunt_from - 1);
+              end else begin
+                hunt_from = shadow_from;
+              end
+              fence = e;
             end else if (shadow_hit >= 0) begin
-              // Its record waits a cycle behind this verdict
-              stall_from = e;
-              stall      = 1;
               accepts.push_back(shadow_desc.bank);
               adopt_at     = shadow_hit;
               adopt_desc   = shadow_desc;
@@ -696,9 +773,8 @@ package tb_framer_pkg;
               mode         = M_ADOPT;
             end else if (held >= 0) begin
               // Adopted at the verdict, locked at the boundary after it. Its
-              // record rides on the verdict and stalls the line two cycles.
-              stall_from = e;
-              stall      = 2;
+              // record rides on the verdict's beat.
+              lm.rec[e] = 1;
               adopt_record(held_desc, expired(e));
               boundary = held + frame_length(held);
               fence    = e;
@@ -750,8 +826,9 @@ package tb_framer_pkg;
             len = frame_length(adopt_at);
             e   = adopt_at + len - 1;
             if (e >= n) return;
+            primary_body(adopt_at + WINDOW_BEATS - 1, e);
             if (frame_crc_ok(adopt_at, len)) begin
-              sent[e] = 1;
+              lm.rec[e] = 1;
               adopt_record(adopt_desc, adopt_waived);
               boundary = e + 1;
               hunting  = 0;

@@ -681,6 +681,53 @@ package tb_framer_tests_pkg;
     endfunction
   endclass
 
+  // Held frame 9 is adopted. Beats that hold no sync word follow it, so
+  // lock is lost at its boundary and the hunt passes over them before frame
+  // 12 starts a provisional frame. Two of them make up the stall, so frame 11
+  // is adopted, and one does not.
+  class sc_held_gate_hunt extends sc_held_back_to_back;
+    int gap_beats;
+
+    function new(string test_name, int unsigned seed, int gap_count);
+      super.new(test_name, seed, 2);
+      gap_beats = gap_count;
+    endfunction
+
+    virtual function void build();
+      bit [7:0] ref_seq;
+      int       count;
+      add_run(0, 8, 10);
+      ref_seq = 7;
+      count   = 0;
+      while (cfg.payload_beats(0, count) < WINDOW_BEATS) count++;
+      for (int k = 0; k < rounds; k++) begin
+        frame inner;
+        frame outer;
+        int   overlap;
+        if (k == 1) for (int b = 0; b < gap_beats; b++) s.beat(beat_t'(8'hA5));
+        inner   = make(ref_seq + 8'd2, 1'b1, 1'b1, 1'b0, 0);
+        outer   = make(ref_seq + 8'd3, 1'b1, 1'b1, 1'b0, count);
+        overlap = inner.length();
+        for (int b = 0; b < overlap; b++) outer.beats[outer.length()-overlap+b] = inner.beats[b];
+        s.add_frame(outer, r);
+        frames.push_back(outer);
+        inner.start = outer.start + outer.length() - overlap;
+        frames.push_back(inner);
+        ref_seq = inner.seq;
+      end
+      add_run(ref_seq + 8'd1, 10, 10);
+      last_seq = ref_seq + 10;
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      sb.expect_record(9, 1, 1, 1);
+      if (gap_beats >= 2) sb.expect_record(11, 1, 1, 1);
+      else sb.expect_no_record(11);
+      sb.expect_no_record(10);
+      sb.expect_each_once(0, 8'(last_seq));
+    endfunction
+  endclass
+
   // Held frame 9 is adopted and held frame 11 is not, as above. Idle cycles
   // ahead of the third round make up the stall, so frame 13 is adopted again
   // when there are at least two of them.

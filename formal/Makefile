@@ -54,11 +54,13 @@ sim:      $(PROOFS:%=sim-%)
 # ----------------------------------------------------------------------------
 
 # A task passes only when sby exits 0 and its status file reads PASS, so an
-# undecided, failed or broken proof stops the target.
+# undecided, failed or broken proof stops the target. Each task gets its own
+# work folder and status database, because tasks that share a prefix share
+# one database, which a forced start removes under the tasks still running.
 define sby_task
 	@mkdir -p $(OUT)
 	@start=$$(date +%s); \
-	( cd $(1) && sby -f --prefix $(OUT)/$(1) $(1).sby $(2) ) > $(OUT)/$(1)_$(2).log 2>&1; \
+	( cd $(1) && sby -f -d $(OUT)/$(1)_$(2) $(1).sby $(2) ) > $(OUT)/$(1)_$(2).log 2>&1; \
 	rc=$$?; seconds=$$(( $$(date +%s) - start )); \
 	status=$$(head -n 1 $(OUT)/$(1)_$(2)/status 2>/dev/null || echo "NO STATUS"); \
 	echo "$(1) $(2): $$status, exit $$rc, $$seconds s" | tee $(OUT)/$(1)_$(2).result; \

@@ -611,16 +611,29 @@ package tb_framer_tests_pkg;
   endclass
 
   // Lock is lost at a boundary whose candidate is in the HUNT window but not
-  // the next SEQ (outer frames 10, 12 and so on), so it starts a provisional frame at once. That frame ends
-  // with a whole real frame of COUNT zero, whose CRC it carries, so the real
-  // frame (9, 11 and so on) is held and adopted at the failed verdict. The sequence repeats
-  // with no idle beat and no hunting beat in between.
+  // the next SEQ (outer frames 10, 12 and so on), so it starts a provisional
+  // frame at once. That frame ends with a whole real frame of COUNT zero,
+  // whose CRC it carries, so the real frame (9, 11 and so on) is held. The
+  // first is adopted at the failed verdict. Its record stalls the output two
+  // cycles, and with no idle beat or hunting beat after it the next held
+  // frame is not adopted. Idle cycles can be put ahead of one round.
   class sc_held_back_to_back extends scenario;
     int rounds;
+    int idle_round;
+    int idle_cycles;
+    int last_seq;
+    bit mixed;
 
-    function new(string test_name, int unsigned seed, int round_count);
+    // With mixed set, every round draws up to three idle cycles ahead of it
+    // and, half the time, an inner frame that ends one beat after the outer
+    // frame, so that it is still in flight at the failed verdict
+    function new(string test_name, int unsigned seed, int round_count, int idle_before = -1,
+                 int idle_count = 0, bit mixed_rounds = 0);
       super.new(test_name, seed);
-      rounds = round_count;
+      rounds      = round_count;
+      idle_round  = idle_before;
+      idle_cycles = idle_count;
+      mixed       = mixed_rounds;
     endfunction
 
     virtual function void build();
@@ -633,29 +646,100 @@ package tb_framer_tests_pkg;
       for (int k = 0; k < rounds; k++) begin
         frame inner;
         frame outer;
-        int   filler;
-        inner  = make(ref_seq + 8'd2, 1'b1, 1'b1, 1'b0, 0);
-        outer  = make(ref_seq + 8'd3, 1'b1, 1'b1, 1'b0, count);
-        filler = outer.payload.size() - WINDOW_BEATS;
-        for (int b = 0; b < WINDOW_BEATS; b++) outer.payload[filler+b] = inner.beats[b];
-        outer.finish();
-        for (int b = 0; b < WORD_BEATS; b++)
-        outer.beats[outer.length()-WORD_BEATS+b] = inner.beats[inner.length()-WORD_BEATS+b];
+        int   late;
+        int   overlap;
+        if (k == idle_round) s.idle(idle_cycles);
+        if (mixed && r.chance(50)) s.idle(r.range(1, 3));
+        late    = mixed && r.chance(50);
+        inner   = make(ref_seq + 8'd2, 1'b1, 1'b1, 1'b0, 0);
+        outer   = make(ref_seq + 8'd3, 1'b1, 1'b1, 1'b0, count);
+        overlap = inner.length() - late;
+        for (int b = 0; b < overlap; b++) outer.beats[outer.length()-overlap+b] = inner.beats[b];
         s.add_frame(outer, r);
         frames.push_back(outer);
-        inner.start = outer.start + outer.length() - inner.length();
+        if (late) s.beat(inner.beats[inner.length()-1]);
+        inner.start = outer.start + outer.length() - overlap;
         frames.push_back(inner);
         ref_seq = inner.seq;
       end
       add_run(ref_seq + 8'd1, 10, 10);
+      last_seq = ref_seq + 10;
     endfunction
 
     virtual function void check(scoreboard sb, framer_model m);
-      if (sb.lock_losses != rounds) sb.error("lock loss count");
-      for (int k = 0; k < rounds; k++) begin
-        sb.expect_record(8'(9 + 2 * k), 1, 1, 1);
-        sb.expect_no_record(8'(10 + 2 * k));
+      if (!mixed) begin
+        sb.expect_record(9, 1, 1, 1);
+        sb.expect_no_record(11);
       end
+      for (int k = 0; k < rounds; k++) begin
+        int i;
+        if (k < rounds - 1) sb.expect_no_record(8'(10 + 2 * k));
+        i = sb.record_index(8'(9 + 2 * k));
+        if (i >= 0 && !sb.got.records[i].crc_ok) sb.error($sformatf("SEQ %0d failed", 9 + 2 * k));
+      end
+      sb.expect_each_once(0, 8'(last_seq));
+    endfunction
+  endclass
+
+  // Held frame 9 is adopted. Beats that hold no sync word follow it, so
+  // lock is lost at its boundary and the hunt passes over them before frame
+  // 12 starts a provisional frame. Two of them make up the stall, so frame 11
+  // is adopted, and one does not.
+  class sc_held_gate_hunt extends sc_held_back_to_back;
+    int gap_beats;
+
+    function new(string test_name, int unsigned seed, int gap_count);
+      super.new(test_name, seed, 2);
+      gap_beats = gap_count;
+    endfunction
+
+    virtual function void build();
+      bit [7:0] ref_seq;
+      int       count;
+      add_run(0, 8, 10);
+      ref_seq = 7;
+      count   = 0;
+      while (cfg.payload_beats(0, count) < WINDOW_BEATS) count++;
+      for (int k = 0; k < rounds; k++) begin
+        frame inner;
+        frame outer;
+        int   overlap;
+        if (k == 1) for (int b = 0; b < gap_beats; b++) s.beat(beat_t'(8'hA5));
+        inner   = make(ref_seq + 8'd2, 1'b1, 1'b1, 1'b0, 0);
+        outer   = make(ref_seq + 8'd3, 1'b1, 1'b1, 1'b0, count);
+        overlap = inner.length();
+        for (int b = 0; b < overlap; b++) outer.beats[outer.length()-overlap+b] = inner.beats[b];
+        s.add_frame(outer, r);
+        frames.push_back(outer);
+        inner.start = outer.start + outer.length() - overlap;
+        frames.push_back(inner);
+        ref_seq = inner.seq;
+      end
+      add_run(ref_seq + 8'd1, 10, 10);
+      last_seq = ref_seq + 10;
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      sb.expect_record(9, 1, 1, 1);
+      if (gap_beats >= 2) sb.expect_record(11, 1, 1, 1);
+      else sb.expect_no_record(11);
+      sb.expect_no_record(10);
+      sb.expect_each_once(0, 8'(last_seq));
+    endfunction
+  endclass
+
+  // Held frame 9 is adopted and held frame 11 is not, as above. Idle cycles
+  // ahead of the third round make up the stall, so frame 13 is adopted again
+  // when there are at least two of them.
+  class sc_held_gate_reopens extends sc_held_back_to_back;
+    function new(string test_name, int unsigned seed, int idle_count);
+      super.new(test_name, seed, 3, 2, idle_count);
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      super.check(sb, m);
+      if (idle_cycles >= 2) sb.expect_record(13, 1, 1, 3);
+      else sb.expect_no_record(13);
     endfunction
   endclass
 

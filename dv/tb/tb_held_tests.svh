@@ -172,7 +172,8 @@ class tb_held_tests extends tb_cover_tests;
 
   // Twice, a hit sync word drops lock and a header planted in the hit frame's payload
   // starts a false frame that passes over the next frame. The false frame's CRC ends one
-  // beat after that frame, or in its last beat when same is set.
+  // beat after that frame, or in its last beat when same is set. Without same, the third
+  // frame's sync word begins in the false frame's last beat, so it is adopted as well.
   task automatic held_adopt(bit same);
     bit compare_list[$] = '{0, 0, 0};
     int counts[$] = '{40, 5, 15};
@@ -213,7 +214,9 @@ class tb_held_tests extends tb_cover_tests;
       real distance;
       expect_no_record(all[base], step);
       expect_adopted(all[base+1], 1, 0, step);
-      for (int f = base + 2; f < base + 6; f++) expect_delivered(all[f], 0, 0, step);
+      if (same) expect_delivered(all[base+2], 0, 0, step);
+      else expect_adopted(all[base+2], 0, SW_CAP_SUPPRESSED, step);
+      for (int f = base + 3; f < base + 6; f++) expect_delivered(all[f], 0, 0, step);
       expect_capture_outcome(all[base+2], SW_CAP_SUPPRESSED, step);
       if (env.model.captures_of_pattern.exists(all[base].pattern_id))
         log.error($sformatf("%s: the hit pattern was captured", step));
@@ -225,7 +228,7 @@ class tb_held_tests extends tb_cover_tests;
       $display("RELOCK: %s, %.2f frame lengths", step, distance);
       if (distance > 2.0) log.error($sformatf("%s: lock after %.2f frame lengths", step, distance));
     end
-    check_counter(CNT_ADOPTED, lost.size(), what);
+    check_counter(CNT_ADOPTED, (same ? 1 : 2) * lost.size(), what);
     check_counter(CNT_LOCK_LOSS, lost.size(), what);
     expect_captures(14 - lost.size(), what);
   endtask
@@ -286,7 +289,8 @@ class tb_held_tests extends tb_cover_tests;
   // on. The tester's next frame, on bank 0, is refused, and a sync word and header (FIRST,
   // COUNT 1) laid over its payload end and CRC field start a false frame of one packet. The
   // tester's empty frame behind it passes one beat (8-bit bus) or no beat (32-bit bus) ahead
-  // of the false frame's verdict.
+  // of the false frame's verdict. On the 8-bit bus the LAST frame behind the empty one then
+  // begins inside the false frame and is adopted.
   task automatic held_forged();
     bit compare_list[$] = '{0, 0, 0};
     tb_bank bank = make_bank(sample_nodes, sample_chains, compare_list, 64, 2, 1);
@@ -356,10 +360,11 @@ class tb_held_tests extends tb_cover_tests;
     expect_delivered(forged, 1, 15, what);
     expect_no_record(refused, what);
     expect_adopted(empty, forged_miss, 0, what);
-    expect_delivered(resumed, 0, 0, what);
+    if (W == 8) expect_adopted(resumed, 0, SW_CAP_SUPPRESSED, what);
+    else expect_delivered(resumed, 0, 0, what);
     expect_capture_outcome(resumed, SW_CAP_SUPPRESSED, what);
     for (int f = 3; f < tester.size(); f++) expect_delivered(tester[f], 0, 0, what);
-    check_counter(CNT_ADOPTED, 1, what);
+    check_counter(CNT_ADOPTED, (W == 8) ? 2 : 1, what);
     check_counter(CNT_LOCK_LOSS, 1, what);
     check_counter(CNT_HDR_REJECT, 1, what);
     expect_captures(6, what);

@@ -437,8 +437,11 @@ class tb_model;
     end else begin
       frame.miss_unknown = 1;
     end
+    // The second tracker's boundary is judged as in LOCKED, so the bank rule applies there
+    // whatever the missing count. A candidate refused there is found again by the hunt from
+    // the same beat, where the rule needs a missing count of zero.
     if (bank_rule && open_copy && !frame.first && frame.bank != open_copy_bank &&
-        !frame.miss_unknown && frame.miss == 0)
+        (locked || (!frame.miss_unknown && frame.miss == 0)))
       return 0;
     return 1;
   endfunction
@@ -481,10 +484,7 @@ class tb_model;
         // A frame whose first beats went out inside a failed frame can only be adopted
         if (frame.start < delivered_end) begin
           adopted_miss(frame, beat);
-          current = frame;
-          in_adopt = 1;
-          mode = FR_FRAME;
-          track_open_copy(frame);
+          adopt_frame(frame);
           return;
         end
         start_frame(frame, 1);
@@ -568,10 +568,7 @@ class tb_model;
       if (second_active && second_mode == FR_FRAME && second_frame.stop - 1 > beat) begin
         tb_fevent adopted = second_frame;
         adopted_miss(adopted, beat);
-        current = adopted;
-        in_adopt = 1;
-        mode = FR_FRAME;
-        track_open_copy(adopted);
+        adopt_frame(adopted);
       end else if (second_active && second_mode == FR_GAP && second_held != null) begin
         adopt_held(second_held, beat);
       end else begin
@@ -586,6 +583,14 @@ class tb_model;
     prev_seq = current.seq;
     mode = FR_GAP;
     bound = current.stop;
+  endfunction
+
+  // Adopted frames are tracked to their CRC without delivery
+  function void adopt_frame(tb_fevent frame);
+    current = frame;
+    in_adopt = 1;
+    mode = FR_FRAME;
+    track_open_copy(frame);
   endfunction
 
   // The held frame has passed, so its record is due now and LOCKED resumes at its end
@@ -616,8 +621,11 @@ class tb_model;
       FR_HUNT:  hunt_scan(beat);
       FR_GAP:
       if (beat == bound + 2 * FIELD_BEATS - 1) begin
+        // After a held frame the sync word can begin inside the failed provisional frame.
+        // LOCKED has returned at the held frame, so the waiver is over and MISS stays 0.
         if (candidate(bound, 1, prev_seq, 1, frame)) begin
-          start_frame(frame, 0);
+          if (frame.start < delivered_end) adopt_frame(frame);
+          else start_frame(frame, 0);
         end else begin
           if (field(bound) == SYNC_WORD) counter[CNT_HDR_REJECT]++;
           counter[CNT_LOCK_LOSS]++;

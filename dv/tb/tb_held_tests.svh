@@ -18,6 +18,10 @@ class tb_held_tests extends tb_cover_tests;
       "held_adopt_same": held_adopt(1);
       "held_forged": held_forged();
       "held_dropped": held_dropped();
+      "held_bank_write": held_bank_write();
+      "held_fail_hunt": held_fail_hunt();
+      "held_window": held_window();
+      "held_bank_rule": held_bank_rule();
       default: super.run(name);
     endcase
   endtask
@@ -441,5 +445,295 @@ class tb_held_tests extends tb_cover_tests;
     check_counter(CNT_ADOPTED, 0, what);
     check_counter(CNT_LOCK_LOSS, lost.size(), what);
     expect_captures(10 - lost.size(), what);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 4 Bank of a held frame
+  // --------------------------------------------------------------------------
+
+  // A hit sync word drops lock in a bank 0 frame, and a header in its payload starts a false
+  // frame that ends one beat after the orphan frame behind it, which names bank 1. Idle
+  // cycles ahead of the next frame keep that frame held while bank 1 is written and
+  // committed. After the false frame's verdict no frame uses bank 1, so a write is taken.
+  task automatic held_bank_write();
+    bit compare_list[$] = '{0, 0, 0};
+    int counts[$] = '{40, 5, 15};
+    tb_bank bank = make_bank(sample_nodes, sample_chains, compare_list, 0, 60, 40);
+    tb_bank other = make_bank(sample_nodes, sample_chains, compare_list, 0, 60, 4);
+    tb_bank cleared;
+    tb_frame lead[$];
+    tb_frame trail[$];
+    tb_frame host;
+    tb_frame held;
+    tb_frame behind;
+    int gap = 400;
+    int position;
+    int count = -1;
+    bit [31:0] status;
+    string what = "bank of a held frame";
+    power_up();
+    env.model.check_truth = 1;
+    setup(bank, 60, 20);
+    env.program_bank(1, other);
+    split_patterns(3, counts, lead);
+    host = orphan_frame(0, 40);
+    held = orphan_frame(1, 2);
+    behind = orphan_frame(0, 5);
+    split_patterns(3, counts, trail);
+    if (!place_false_frame(host, bank, host.beats.size() + held.beats.size() + 1, position, count))
+      log.error($sformatf("%s: no COUNT ends the false frame in place", what));
+    else plant(host, position, make_header(0, 0, 0, host.seq, count));
+
+    env.queue_frames(lead);
+    env.queue_frames('{host, held});
+    env.stream.add_idle(gap);
+    env.queue_frames('{behind});
+    env.queue_frames(trail);
+    env.stream.burst(sync_bit(host.id) + 4, 9, rng);
+    env.send();
+
+    // Refused while held
+    wait_frame_sent(held);
+    env.wait_cycles(40);
+    env.apb.write(bank_reg(1, 'h008), other.limit + 1, 1);
+    env.apb.write(REG_BANK_CTRL, 32'h2, 1);
+    env.apb.check(bank_reg(1, 'h008), other.limit, {what, ": BANK_LIMIT of bank 1 while held"});
+    env.apb.read(REG_BANK_STATUS, status);
+    if (!status[1] || status[3] || !status[5])
+      log.error($sformatf("%s: BANK_STATUS 0x%08h while held, expected VALID1 and IN_USE1, no BUSY1",
+                          what, status));
+    env.apb.read(REG_STATUS, status);
+    if (!status[1]) log.error($sformatf("%s: STATUS.PROV clear while the frame is held", what));
+    if (env.driver.first_cycle.exists(behind.id))
+      log.error($sformatf("%s: the refused accesses ran past the idle gap", what));
+
+    // Taken after the verdict
+    wait_frame_sent(behind);
+    env.wait_cycles(60);
+    env.apb.read(REG_BANK_STATUS, status);
+    if (status[5]) log.error($sformatf("%s: IN_USE1 set after the verdict", what));
+    env.apb.write(bank_reg(1, 'h008), other.limit);
+    cleared = other.copy();
+    cleared.valid = 0;
+    env.model.set_bank(1, cleared);
+    env.apb.read(REG_BANK_STATUS, status);
+    if (status[1]) log.error($sformatf("%s: VALID1 set after a write that was taken", what));
+    env.program_bank(1, other);
+    finish_traffic();
+
+    expect_false_frames('{count}, what);
+    expect_no_record(host, what);
+    expect_adopted(held, 1, 0, what);
+    expect_adopted(behind, 0, 0, what);
+    foreach (trail[i]) expect_delivered(trail[i], 0, 0, what);
+    check_counter(CNT_ADOPTED, 2, what);
+    check_counter(CNT_LOCK_LOSS, 1, what);
+    expect_captures(6, what);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 5 Frame of the second tracker that fails
+  // --------------------------------------------------------------------------
+
+  // Twice, as held_adopt, but the second frame has a bit error, so the second tracker fails
+  // it and hunts, and the framer hunts at the false frame's verdict. The false frame ends in
+  // the second frame's last beat the first time, so the third frame is taken from HUNT. The
+  // second time it ends one beat later, inside the third frame's sync word, so the hunt adopts
+  // the third frame.
+  task automatic held_fail_hunt();
+    bit compare_list[$] = '{0, 0, 0};
+    int counts[$] = '{40, 5, 15};
+    tb_bank bank = make_bank(sample_nodes, sample_chains, compare_list, 0, 60, 40);
+    int lost[$] = '{3, 9};
+    tb_frame all[$];
+    int false_count[$];
+    string what = "failed frame of the second tracker";
+    power_up();
+    env.model.check_truth = 1;
+    setup(bank, 60, 20);
+    split_patterns(14, counts, all);
+
+    foreach (lost[i]) begin
+      tb_frame host = all[3*lost[i]];
+      tb_frame next = all[3*lost[i]+1];
+      int stop = host.beats.size() + next.beats.size() + i;
+      int position;
+      int count;
+      if (!place_false_frame(host, bank, stop, position, count)) begin
+        log.error($sformatf("%s: no COUNT ends the false frame in place", what));
+        false_count.push_back(-1);
+      end else begin
+        plant(host, position, make_header(0, 0, 0, host.seq, count));
+        false_count.push_back(count);
+      end
+    end
+    env.queue_frames(all);
+    foreach (lost[i]) begin
+      tb_frame next = all[3*lost[i]+1];
+      env.stream.burst(sync_bit(all[3*lost[i]].id) + 4, 9, rng);
+      env.stream.flip(env.stream.bit_of_frame(next.id, 64 + W * rng.range(
+                      0, next.payload_beats() - 1) + rng.range(0, W - 1)));
+    end
+    finish_traffic();
+
+    expect_false_frames(false_count, what);
+    foreach (lost[i]) begin
+      int base = 3 * lost[i];
+      tb_frame after[$];
+      string step = $sformatf("%s, frame SEQ %0d", what, all[base].seq);
+      real distance;
+      expect_no_record(all[base], step);
+      expect_no_record(all[base+1], step);
+      if (i == 0) begin
+        expect_delivered(all[base+2], 1, 2, step);
+        expect_capture_outcome(all[base+2], SW_CAP_SUPPRESSED, step);
+      end else begin
+        expect_adopted(all[base+2], 2, SW_CAP_SUPPRESSED, step);
+      end
+      for (int f = base + 3; f < base + 6; f++) expect_delivered(all[f], 0, 0, step);
+      for (int f = base + 2; f < base + 6; f++) after.push_back(all[f]);
+      distance = lock_distance(env.driver.first_cycle[all[base].id], after, 0,
+                               frame_length(bank), step);
+      $display("RELOCK: %s, %.2f frame lengths", step, distance);
+      if (distance > 2.0) log.error($sformatf("%s: lock after %.2f frame lengths", step, distance));
+    end
+    check_counter(CNT_ADOPTED, 1, what);
+    check_counter(CNT_LOCK_LOSS, lost.size(), what);
+    expect_captures(14 - lost.size(), what);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 6 Second tracker's boundary outside the HUNT window
+  // --------------------------------------------------------------------------
+
+  // SEQ_WINDOW is 2. A hit sync word drops lock in the first frame of a pattern of 40 and
+  // five times 4 packets, and a header in its payload starts a false frame over the next four
+  // frames. The second tracker holds the first of them, whose SEQ is 2 past the reference,
+  // but the next SEQ lies outside the window, so it hunts with nothing held. The framer then
+  // refuses every frame until HUNT_LIMIT has expired and takes the next one with MISS unknown.
+  task automatic held_window();
+    bit compare_list[$] = '{0, 0, 0};
+    int counts[$] = '{40, 4, 4, 4, 4, 4};
+    tb_bank bank = make_bank(sample_nodes, sample_chains, compare_list, 0, 60, 40);
+    int limit = 4 * frame_length(bank);
+    tb_frame lead[$];
+    tb_frame hit[$];
+    tb_frame trail[$];
+    int stop;
+    int position;
+    int count = -1;
+    int taken = -1;
+    longint loss;
+    string what = "boundary outside the HUNT window";
+    power_up();
+    env.model.check_truth = 1;
+    setup(bank, 60, 20);
+    env.apb.write(REG_SEQ_WINDOW, 2);
+    env.model.seq_window = 2;
+    env.apb.write(REG_HUNT_LIMIT, limit);
+    env.model.hunt_limit = limit;
+    split_patterns(2, counts, lead);
+    split_patterns(1, counts, hit);
+    split_patterns(6, counts, trail);
+    stop = 1;
+    for (int f = 0; f < 5; f++) stop += hit[f].beats.size();
+    if (!place_false_frame(hit[0], bank, stop, position, count))
+      log.error($sformatf("%s: no COUNT ends the false frame in place", what));
+    else plant(hit[0], position, make_header(0, 0, 0, hit[0].seq, count));
+    env.queue_frames(lead);
+    env.queue_frames(hit);
+    env.queue_frames(trail);
+    env.stream.burst(sync_bit(hit[0].id) + 4, 9, rng);
+    finish_traffic();
+
+    // Nothing held or adopted, and the hunt ends only at HUNT_LIMIT
+    expect_false_frames('{count}, what);
+    foreach (hit[f]) expect_no_record(hit[f], what);
+    loss = env.driver.first_cycle[hit[0].id] + 2 * FIELD_BEATS - 1;
+    foreach (trail[f]) begin
+      bit [31:0] status;
+      if (seen_records(trail[f].seq, status) == 0) continue;
+      taken = f;
+      break;
+    end
+    if (taken < 1 || taken + 1 >= trail.size()) begin
+      log.error($sformatf("%s: frame %0d of the trail is the first with a record", what, taken));
+    end else begin
+      longint wait_time = env.driver.first_cycle[trail[taken].id] + 2 * FIELD_BEATS - 1 - loss;
+      longint earlier = env.driver.first_cycle[trail[taken-1].id] + 2 * FIELD_BEATS - 1 - loss;
+      $display("HUNT: limit %0d, frame taken %0d cycles after the loss", limit, wait_time);
+      expect_delivered(trail[taken], 1, 15, what);
+      expect_delivered(trail[taken+1], 0, 0, what);
+      if (wait_time <= limit || earlier > limit)
+        log.error($sformatf("%s: frame taken %0d cycles after the loss, the one before at %0d, limit %0d",
+                            what, wait_time, earlier, limit));
+    end
+    check_counter(CNT_ADOPTED, 0, what);
+    check_counter(CNT_LOCK_LOSS, 1, what);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 7 Bank rule at the second tracker's boundary
+  // --------------------------------------------------------------------------
+
+  // Twice, as held_adopt, with the false header on bank 1 and FIRST, so a bank 1 pattern is
+  // open while the second tracker holds the second frame. The third frame, on bank 0 and not
+  // FIRST, fails the bank rule at the boundary. The hunt from that beat finds it again with a
+  // missing count of 2, where the rule does not apply, and it is adopted when the false frame
+  // fails. The false frame ends in the third frame's last header beat the first time and
+  // three beats later the second time.
+  task automatic held_bank_rule();
+    bit compare_list[$] = '{0, 0, 0};
+    int counts[$] = '{40, 5, 15};
+    tb_bank bank = make_bank(sample_nodes, sample_chains, compare_list, 0, 60, 40);
+    tb_bank other = make_bank(sample_nodes, sample_chains, compare_list, 0, 60, 40);
+    int lost[$] = '{3, 9};
+    tb_frame all[$];
+    int false_count[$];
+    string what = "bank rule at the second tracker's boundary";
+    power_up();
+    env.model.check_truth = 1;
+    setup(bank, 60, 20);
+    env.program_bank(1, other);
+    split_patterns(14, counts, all);
+
+    foreach (lost[i]) begin
+      tb_frame host = all[3*lost[i]];
+      tb_frame next = all[3*lost[i]+1];
+      int stop = host.beats.size() + next.beats.size() + 2 * FIELD_BEATS + 3 * i;
+      int position;
+      int count;
+      if (!place_false_frame(host, other, stop, position, count)) begin
+        log.error($sformatf("%s: no COUNT ends the false frame in place", what));
+        false_count.push_back(-1);
+      end else begin
+        plant(host, position, make_header(1, 0, 1, host.seq, count));
+        false_count.push_back(count);
+      end
+    end
+    env.queue_frames(all);
+    foreach (lost[i]) env.stream.burst(sync_bit(all[3*lost[i]].id) + 4, 9, rng);
+    finish_traffic();
+
+    expect_false_frames(false_count, what);
+    foreach (lost[i]) begin
+      int base = 3 * lost[i];
+      tb_frame after[$];
+      string step = $sformatf("%s, frame SEQ %0d", what, all[base].seq);
+      real distance;
+      expect_no_record(all[base], step);
+      expect_no_record(all[base+1], step);
+      expect_adopted(all[base+2], 2, SW_CAP_SUPPRESSED, step);
+      for (int f = base + 3; f < base + 6; f++) expect_delivered(all[f], 0, 0, step);
+      for (int f = base + 2; f < base + 6; f++) after.push_back(all[f]);
+      distance = lock_distance(env.driver.first_cycle[all[base].id], after, 0,
+                               frame_length(bank), step);
+      $display("RELOCK: %s, %.2f frame lengths", step, distance);
+      if (distance > 2.0) log.error($sformatf("%s: lock after %.2f frame lengths", step, distance));
+    end
+    check_counter(CNT_ADOPTED, lost.size(), what);
+    check_counter(CNT_LOCK_LOSS, lost.size(), what);
+    check_counter(CNT_ABANDONED, lost.size(), what);
+    expect_captures(14 - lost.size(), what);
   endtask
 endclass

@@ -109,7 +109,7 @@ Interface Specification.
      - ``c_end_held_by_egress``, ``c_record_queue_full``
    * - Slot map banks, validation and banks in use (5)
      - ``join_leave``, ``bank_errors``, ``resp_join_3w2``, ``resp_join_pmax``,
-       ``bank_write_at_accept``
+       ``bank_write_at_accept``, ``held_bank_write``
      - ``regs``, ``sched``
      - ``c_bank_write_in_use``, ``c_bank_write_at_accept``,
        ``c_commit_refused``, ``c_bank_err_plen``, ``c_bank_err_patlen``,
@@ -123,7 +123,8 @@ Interface Specification.
    * - Provisional frames and adoption (6.4)
      - ``false_sync_relock``, ``false_sync_every``, ``review_a``,
        ``campaign``, ``prov_fail_hunt``, ``hunt_adopt``,
-       ``held_adopt``, ``held_adopt_same``, ``held_forged``, ``held_dropped``
+       ``held_adopt``, ``held_adopt_same``, ``held_forged``, ``held_dropped``,
+       ``held_fail_hunt``, ``held_window``, ``held_bank_rule``
      - ``framer``
      - ``c_prov_pass``, ``c_prov_fail_hunt``, ``c_prov_fail_adopt``,
        ``c_prov_fail_held``, ``c_hunt_adopt``, ``c_adopt_pass``
@@ -583,10 +584,9 @@ The table lists the tests. Each runs on both builds with seed 1, except
        both bits clear
 
 A frame that the hunt finds after a failed provisional frame, with its sync
-word partly inside that frame, has had its first beats sent already. The
-reference model adopts it, reading section 6.4 of the Interface Specification
-(a frame whose sync word or header lay inside the failed frame), and
-``hunt_adopt`` checks that the design does the same.
+word partly inside that frame, has had its first beats sent already. Section
+6.4 of the Interface Specification has such a frame adopted, and
+``hunt_adopt`` checks that the design does so.
 
 A clear ahead of the commit discards the results that the frame has pending,
 so the commit then reports no fail (Interface Specification, section 9.3).
@@ -620,14 +620,17 @@ The table lists the tests.
        payload starts a false frame whose CRC ends one beat after the second
        frame
      - The hit frame has no record. The second frame is adopted at the false
-       frame's verdict (ADOPT, MISS 1, no egress frame). The third frame and
-       the next pattern's frames are sent without PROV and have MISS 0. The
-       hit pattern is not captured (CAP 2 on its LAST frame), ADOPTED and
-       LOCK_LOSS read 2, and lock returns within two frame lengths.
+       frame's verdict (ADOPT, MISS 1, no egress frame). The third frame,
+       whose sync word begins in the false frame's last beat, is adopted in
+       LOCKED with MISS 0. The next pattern's frames are sent without PROV
+       and have MISS 0. The hit pattern is not captured (CAP 2 on its LAST
+       frame), ADOPTED reads 4, LOCK_LOSS reads 2, and lock returns within
+       two frame lengths.
    * - ``held_adopt_same``
      - As ``held_adopt``, with the false frame's CRC ending in the second
        frame's last beat
-     - As ``held_adopt``
+     - As ``held_adopt``, except that the third frame begins after the false
+       frame and is sent without PROV, and ADOPTED reads 2
    * - ``held_forged``
      - Frames of one 64-bit packet, both banks with a frame packet limit of
        1, SEQ_WINDOW 0xB0 and HUNT_LIMIT 7. A FIRST frame of COUNT 0 on bank
@@ -639,10 +642,13 @@ The table lists the tests.
        0xAB) and six two-frame patterns follow.
      - The forged frame is sent with PROV and MISS 15. SEQ 0xA9 has no
        record. SEQ 0xAA is adopted with MISS 1 on the 32-bit bus and MISS 15
-       on the 8-bit bus, where the HUNT_LIMIT waiver holds. SEQ 0xAB and
-       every later frame are sent without PROV and with MISS 0. ADOPTED,
-       LOCK_LOSS and HDR_REJECT read 1, six patterns are captured, and lock
-       returns within two frame lengths of the end of the noise.
+       on the 8-bit bus, where the HUNT_LIMIT waiver holds. SEQ 0xAB begins
+       in the false frame's last beat on the 8-bit bus and is adopted there
+       with MISS 0 (ADOPTED reads 2). On the 32-bit bus it is sent without
+       PROV (ADOPTED reads 1). Every later frame is sent without PROV and
+       with MISS 0. LOCK_LOSS and HDR_REJECT read 1, six patterns are
+       captured, and lock returns within two frame lengths of the end of the
+       noise.
    * - ``held_dropped``
      - Twice, on patterns of 40, 5, 5 and 10 packets, a hit sync word and a
        false frame as in ``held_adopt``, which ends two beats after the
@@ -650,6 +656,49 @@ The table lists the tests.
      - The first three frames have no record, so the passed second frame is
        dropped. The fourth frame is taken from HUNT (PROV, MISS 3), nothing
        is adopted (ADOPTED reads 0), and lock returns within two frame
+       lengths.
+   * - ``held_bank_write``
+     - Three patterns of 40, 5 and 15 packets, then an orphan frame of 40
+       packets on bank 0 whose sync word is hit and whose payload holds a
+       false header, an orphan frame of 2 packets on bank 1, 400 idle
+       cycles, an orphan frame of 5 packets on bank 0 and three more
+       patterns. The false frame ends one beat after the bank 1 frame. In
+       the idle cycles BANK_LIMIT of bank 1 is written and bank 1 is
+       committed. After the false frame's verdict BANK_LIMIT of bank 1 is
+       written again and bank 1 is committed.
+     - While held, both accesses get PSLVERR, BANK_LIMIT keeps its value,
+       BANK_STATUS shows VALID1 and IN_USE1 without BUSY1, and STATUS.PROV
+       is set. After the verdict IN_USE1 is clear, the write is taken and
+       clears VALID1, and the commit sets it again. The bank 1 frame is
+       adopted with MISS 1 and the frame behind it with MISS 0, ADOPTED
+       reads 2, LOCK_LOSS 1, and six patterns are captured.
+   * - ``held_fail_hunt``
+     - As ``held_adopt``, with a bit error in the second frame's payload.
+       The false frame ends in the second frame's last beat the first time
+       and one beat later the second time.
+     - The first two frames have no record. The third frame is taken from
+       HUNT the first time (PROV, MISS 2) and adopted by the hunt the second
+       time (ADOPT, MISS 2), both with CAP 2. Later frames have MISS 0
+       without PROV. ADOPTED reads 1, LOCK_LOSS 2, and lock returns within
+       two frame lengths.
+   * - ``held_window``
+     - SEQ_WINDOW 2 and HUNT_LIMIT of four frame lengths at the frame packet
+       limit. Patterns of 40 and five times 4 packets. The sync word of a
+       pattern's first frame is hit and a false frame in its payload ends
+       one beat into the sixth frame.
+     - No frame of the hit pattern has a record and nothing is adopted. The
+       first frame with a record is taken from HUNT with PROV and MISS 15,
+       its header ends more than HUNT_LIMIT cycles after the header of the
+       hit frame, and the header of the frame before it does not. LOCK_LOSS
+       reads 1.
+   * - ``held_bank_rule``
+     - As ``held_adopt``, with the false header on bank 1 and FIRST (bank 1
+       as bank 0, frame packet limit 40). The false frame ends in the third
+       frame's last header beat the first time and three beats later the
+       second time.
+     - The first two frames have no record. The third frame is adopted with
+       MISS 2 and CAP 2. Later frames have MISS 0 without PROV. ADOPTED,
+       LOCK_LOSS and ABANDONED read 2, and lock returns within two frame
        lengths.
 
 Lock returns at the end of the header of the first frame after the error
@@ -664,6 +713,20 @@ which noise forges a frame (formal proofs, section 3.7). On the
 32-bit bus the sync word lies in the tester frame's last payload beat and
 the header fills its CRC field, so the empty frame passes in the false
 frame's last beat rather than one beat before it.
+
+A frame that follows an adopted held frame in LOCKED, and whose sync word
+begins inside the failed provisional frame, is adopted. The reference model
+gives it a missing count of zero even where the HUNT_LIMIT waiver held at the
+provisional verdict, because the framer returned to LOCKED at the held frame.
+
+The reference model applies the bank rule at the second tracker's boundary
+to every candidate that is not FIRST, as in LOCKED. A candidate refused there
+is examined again by the hunt from the same beat, where its missing count is
+at least 1 and the rule does not apply, so it is taken in the same cycle.
+The records are the same whether the rule is applied at the boundary or not.
+``held_bank_rule`` therefore checks that the refused candidate is taken
+again without delay, and that the held frame is dropped, but it cannot tell
+whether the design applies the rule there.
 
 3 Cover Points
 ==============

@@ -100,7 +100,7 @@ help:
 	@echo "  equiv-units synthesize and prove each unit of the large build alone"
 	@echo "  versions    print the version of every tool"
 	@echo "  clean       remove $(BUILD)/"
-	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT)"
+	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) SIM_THREADS=$(SIM_THREADS)"
 
 versions:
 	@for command in "$(VERILATOR) --version" "$(SLANG) --version" \
@@ -117,12 +117,18 @@ clean:
 # Lint
 # ============================================================================
 
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+LINT_RUNS := $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-verilator-synth-,$(BUILDS)) \
+  $(addprefix lint-slang-,$(BUILDS))
 
-# The second Verilator pass reads the text that synthesis reads.
+lint:
+	$(MAKE) --no-print-directory -O -j$(JOBS) $(LINT_RUNS)
+
 lint-verilator-%: FORCE
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) \
 	  $(VERILATOR_WAIVERS) -f $(call rtl_list,$*)
+
+# The second Verilator pass reads the text that synthesis reads.
+lint-verilator-synth-%: FORCE
 	$(VERILATOR) --lint-only -Wall -DSYNTHESIS --top-module $(TOP) \
 	  $(VERILATOR_WAIVERS) -f $(call rtl_list,$*)
 
@@ -333,6 +339,23 @@ summary = awk -v tests=$(TEST_LIST) -v units=$(UNIT_LIST) \
   $(TEST_LIST) $(UNIT_LIST)
 
 # ----------------------------------------------------------------------------
+# Run order
+# ----------------------------------------------------------------------------
+
+# $(call longest_first,TARGET:TIME_FILE:RANK ...)
+# Starts the longest runs first, so that the last to finish are short ones.
+# A run's length is its time in the previous run of this build folder. Runs
+# without one go ahead of every timed run, large-build tests first (RANK 3),
+# then small-build tests (2) and unit benches (1).
+longest_first = $(shell for entry in $(1); do \
+    IFS=: read -r target time_file rank <<< "$$entry"; \
+    seconds=$$(cat "$$time_file" 2> /dev/null); \
+    [[ "$$seconds" =~ ^[0-9]+$$ ]] || seconds=$$((1000000000 + rank)); \
+    echo "$$seconds $$target"; \
+  done | sort -s -k1,1nr | cut -d' ' -f2)
+run_rank = $(if $(filter large,$($(1)_BUILD)),3,2)
+
+# ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
 
@@ -351,22 +374,22 @@ test: check-tests
 
 efficiency: check-tests
 	$(MAKE) --no-print-directory -O -j$(JOBS) RUNS_MK=$(TEST_DIR)/runs.mk \
-	  SELECT_NAME=$@ SELECT_BUILD=large run-selected
+	  SELECT_NAME=$@ SELECT_BUILD=large SIM_THREADS= run-selected
 	@$(call summary,EFFICIENCY,$@,large)
 
 campaign: check-tests
 	$(MAKE) --no-print-directory -O -j$(JOBS) RUNS_MK=$(TEST_DIR)/runs.mk \
-	  SELECT_NAME=$@ SELECT_BUILD=large run-selected
+	  SELECT_NAME=$@ SELECT_BUILD=large SIM_THREADS= run-selected
 	@$(call summary,CAMPAIGN,$@,large)
 
 powerup: check-tests
 	$(MAKE) --no-print-directory -O -j$(JOBS) RUNS_MK=$(TEST_DIR)/runs.mk \
-	  SELECT_NAME=$@ SELECT_BUILD=large run-selected
+	  SELECT_NAME=$@ SELECT_BUILD=large SIM_THREADS= run-selected
 	@$(call summary,POWERUP,$@,large)
 
 mem-campaign: check-tests
 	$(MAKE) --no-print-directory -O -j$(JOBS) RUNS_MK=$(TEST_DIR)/runs.mk \
-	  SELECT_NAME=mem_campaign SELECT_BUILD=small run-selected
+	  SELECT_NAME=mem_campaign SELECT_BUILD=small SIM_THREADS= run-selected
 	@$(call summary,MEM_REPAIR_RATE,mem_campaign,small)
 
 ifneq ($(RUNS_MK),)
@@ -376,7 +399,9 @@ SELECTED_TOP  := $(if $(SELECT_NAME),$(foreach run,$(TOP_RUNS),$(if $(and \
   $(filter $(SELECT_NAME),$($(run)_NAME)),$(filter $(SELECT_BUILD),$($(run)_BUILD))),$(run))),$(TOP_RUNS))
 SELECTED_UNIT := $(if $(SELECT_NAME),,$(UNIT_RUNS))
 
-run-selected: $(SELECTED_TOP:%=$(TEST_DIR)/%.rc) $(SELECTED_UNIT:%=$(TEST_DIR)/unit/%.rc)
+run-selected: $(call longest_first,\
+  $(foreach run,$(SELECTED_TOP),$(TEST_DIR)/$(run).rc:$(TEST_DIR)/$(run).time:$(call run_rank,$(run))) \
+  $(foreach run,$(SELECTED_UNIT),$(TEST_DIR)/unit/$(run).rc:$(TEST_DIR)/unit/$(run).time:1))
 
 $(TEST_DIR)/%.rc: FORCE
 	@rm -f $@ $(@:.rc=.log) $(@:.rc=.time)
@@ -562,6 +587,8 @@ mutants: FORCE
 # Redundancy analysis campaign
 # ============================================================================
 
+# One run alone, so the simulator keeps its default thread count.
+bira-rate: SIM_THREADS =
 bira-rate: FORCE
 	@mkdir -p $(BUILD)/bira
 	$(call sim_run,dv/unit/bira/tb_bira.f,tb_bira,1,,+CAMPAIGN) \
@@ -578,7 +605,7 @@ mutants-draw: FORCE
 # ============================================================================
 
 formal: FORCE
-	$(MAKE) -C formal BUILD=$(abspath $(BUILD))/formal
+	$(MAKE) -C formal -O -j$(JOBS) BUILD=$(abspath $(BUILD))/formal
 
 # ============================================================================
 # Layout
@@ -647,9 +674,12 @@ COVER_FLAGS := --binary --timing --assert --timescale 1ns/1ps \
 # Model options per build
 # The large model keeps its loops as loops and is compiled at -O1, with its
 # construction code at -O0. Unrolled and at the default -Os its C++ compiled
-# far too slowly to fit the coverage run.
+# far too slowly to fit the coverage run. Its C++ files are gathered into 16
+# groups rather than one per build job. With one group per job the largest,
+# of construction code, held twice the text of any other and finished last.
 COVER_MODEL_FLAGS_small :=
-COVER_MODEL_FLAGS_large := --unroll-count 1 -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0'
+COVER_MODEL_FLAGS_large := --unroll-count 1 --output-groups 16 \
+  -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0'
 
 # Every variable without an initial value starts random, drawn from the seed
 COVER_PLUSARGS = +verilator+seed+$(1) +verilator+rand+reset+2
@@ -658,6 +688,8 @@ COVER_PLUSARGS = +verilator+seed+$(1) +verilator+rand+reset+2
 
 coverage: check-tests
 	@test -f $(COVER_NOT_RUN) || { echo "coverage: $(COVER_NOT_RUN) is missing" >&2; exit 1; }
+	@rm -rf $(COVER_DIR)/last && mkdir -p $(COVER_DIR)/last
+	@if [ -d $(COVER_DIR)/run ]; then find $(COVER_DIR)/run -name '*.time' -exec mv -t $(COVER_DIR)/last {} +; fi
 	@rm -rf $(COVER_DIR)/run $(COVER_DIR)/merged.dat $(COVER_DIR)/annotate
 	@mkdir -p $(COVER_DIR)/run $(COVER_DIR)/model
 	$(MAKE) --no-print-directory -O -j$(JOBS) COVER_RUNS_MK=$(TEST_DIR)/runs.mk cover-runs
@@ -725,7 +757,15 @@ $(foreach run,$(COVER_TOP_RUNS),\
 $(foreach run,$(UNIT_RUNS),\
   $(eval $(call cover_run_rule,$(run),$(call cover_unit_model,$(run)),$($(run)_TOP),$($(run)_SEED),+seed=$($(run)_SEED))))
 
-cover-runs: $(COVER_TOP_RUNS:%=$(COVER_DIR)/run/%.rc) $(UNIT_RUNS:%=$(COVER_DIR)/run/%.rc)
+# The top-level models come first, the large one ahead, because their builds
+# take longer than any run. The times of the previous coverage runs are kept
+# in $(COVER_DIR)/last.
+COVER_TOP_MODELS := $(foreach build,large small,$(if $(filter $(build),\
+  $(foreach run,$(COVER_TOP_RUNS),$($(run)_BUILD))),$(COVER_DIR)/model/top_$(build).rc))
+
+cover-runs: $(COVER_TOP_MODELS) $(call longest_first,\
+  $(foreach run,$(COVER_TOP_RUNS),$(COVER_DIR)/run/$(run).rc:$(COVER_DIR)/last/$(run).time:$(call run_rank,$(run))) \
+  $(foreach run,$(UNIT_RUNS),$(COVER_DIR)/run/$(run).rc:$(COVER_DIR)/last/$(run).time:1))
 	@printf '%s\n' $(foreach run,$(COVER_LISTED),"$(run) top $($(run)_NAME) $($(run)_BUILD) $($(run)_SEED)") \
 	  $(foreach run,$(UNIT_RUNS),"$(run) unit $($(run)_NAME) unit $($(run)_SEED)") \
 	  > $(COVER_DIR)/runs.txt

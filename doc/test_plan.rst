@@ -34,7 +34,7 @@ for each build unless the table says otherwise.
    * - ``seq``
      - ``tb_seq``
      - ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``, ``sw_seq_unload``,
-       ``sw_seq_queue``
+       ``sw_pair_queue``
    * - ``sched``
      - ``tb_sched``
      - ``sw_slot_sched``, with a model of the nodes' chain length check
@@ -873,6 +873,9 @@ and that C++ compiled far too slowly at the default ``-Os`` to fit the
 coverage run. The large model is therefore verilated with
 ``--unroll-count 1``, which keeps loops as loops, and its C++ is compiled at
 ``-O1`` for the evaluation code and ``-O0`` for the construction code.
+Its C++ files are gathered into 16 groups (``--output-groups``) rather than
+one per compile job, so that no single group of construction code is left
+compiling alone at the end.
 Hierarchical verilation of the nodes and groups could not be used, because
 every node has its own ``INDEX``, the cover points reach into the nodes and
 the mailboxes, and Verilator failed on the nodes' structure parameters.

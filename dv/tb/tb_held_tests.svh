@@ -500,7 +500,7 @@ class tb_held_tests extends tb_cover_tests;
     env.apb.check(bank_reg(1, 'h008), other.limit, {what, ": BANK_LIMIT of bank 1 while held"});
     env.apb.read(REG_BANK_STATUS, status);
     if (!status[1] || status[3] || !status[5])
-      log.error($sformatf("%s: BANK_STATUS 0x%08h while held, expected VALID1 and IN_USE1, no BUSY1",
+      log.error($sformatf("%s: BANK_STATUS 0x%08h while held, expected VALID1, IN_USE1, no BUSY1",
                           what, status));
     env.apb.read(REG_STATUS, status);
     if (!status[1]) log.error($sformatf("%s: STATUS.PROV clear while the frame is held", what));
@@ -665,8 +665,8 @@ class tb_held_tests extends tb_cover_tests;
       expect_delivered(trail[taken], 1, 15, what);
       expect_delivered(trail[taken+1], 0, 0, what);
       if (wait_time <= limit || earlier > limit)
-        log.error($sformatf("%s: frame taken %0d cycles after the loss, the one before at %0d, limit %0d",
-                            what, wait_time, earlier, limit));
+        log.error($sformatf("%s: frame taken %0d cycles after the loss, the one before it at %0d",
+                            what, wait_time, earlier));
     end
     check_counter(CNT_ADOPTED, 0, what);
     check_counter(CNT_LOCK_LOSS, 1, what);

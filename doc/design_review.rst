@@ -252,3 +252,99 @@ from the cases below.
        256 beats. Traffic that breaks the rule is reported as overrun.
      - ``resp_short_frames_stall``, ``resp_one_packet``
 
+
+4 Held Frame Review
+===================
+
+The rule that holds a frame passed by the second tracker during a provisional
+frame (interface specification, section 6.4) was reviewed before its RTL was
+merged, by a reviewer who had no part in it and read only the requirements
+and the specification. Each row is a case that the review showed against the
+first text of the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RH-1
+     - The motivating trace fits both adoption clauses: the provisional frame
+       fails in the first sync beat of the frame after the held one, so
+       "inside a frame" could adopt that later frame and lose the bound
+     - High
+     - The second tracker is inside a frame only once its header has passed.
+       A sync word that has begun leaves the frame held. A frame whose sync
+       word begins inside the failed frame is adopted, not delivered.
+     - ``held_adopt``, ``held_adopt_same`` and ``held_forged`` on both
+       builds, framer unit testbench (``held_frame_one_beat_early``,
+       ``held_frame_same_beat``)
+   * - RH-2
+     - After a held frame the second tracker follows SEQ + 1 with no window,
+       so a provisional frame longer than 255 tester frames lets a missing
+       count wrap and under-report the loss
+     - Medium
+     - The second tracker's frames after a held frame must also lie in the
+       HUNT window after the reference frame unless the waiver holds.
+     - ``held_window`` on both builds, framer unit testbench
+       (``held_boundary_outside_window``, ``held_boundary_window_waived``)
+   * - RH-3
+     - The HUNT_LIMIT waiver was undefined for the second tracker, and an
+       adopted frame under the waiver could get a missing count against a
+       stale reference
+     - Medium
+     - The second tracker hunts under the framer's SEQ rule. HUNT_LIMIT
+       counts from reset or the loss of lock until LOCKED, and an adopted
+       frame's missing count is unknown while the waiver holds.
+     - ``held_forged`` on the small build, ``hunt_limit_reached``, framer
+       unit testbench (``held_waiver_before_accept``,
+       ``held_waiver_at_verdict``, ``held_waiver_locked_again``)
+   * - RH-4
+     - A held FIRST frame's bank was not in use during the hold, so software
+       could invalidate it and the adopted frame would open a pattern on an
+       invalid bank that no commit could then clear
+     - Medium
+     - A held frame's verdict is the provisional verdict, so its bank stays
+       in use until then (section 5.3 and the race table).
+     - ``held_bank_write`` on both builds
+   * - RH-5
+     - A held frame followed by a later frame of the second tracker had no
+       stated outcome
+     - Low
+     - A header that passes at the boundary drops the held frame. A frame of
+       the second tracker that fails its CRC sends it back to hunting.
+     - ``held_dropped`` and ``held_fail_hunt`` on both builds, framer unit
+       testbench (``held_frame_boundary_fails``)
+   * - RH-6
+     - The verdict of a held frame, used by pattern close, record timing and
+       bank use, was not defined
+     - Low
+     - It is the provisional verdict.
+     - ``held_bank_write`` (bank in use until the verdict) and
+       ``held_adopt`` (record at the verdict) on both builds
+   * - RH-7
+     - The pattern against which the second tracker applies the bank rule
+       was open
+     - Low
+     - The pattern open at the time, a provisional FIRST frame's included.
+     - ``held_bank_rule`` on both builds. A candidate that the rule refuses
+       is taken again by the hunt in the same cycle, so the ports show the
+       same records either way
+   * - RH-8
+     - The lock bound used the tester's bank frame length, while a false sync
+       can name the other bank with longer frames
+     - Low
+     - The bound is stated for the longest frame that a valid bank admits.
+     - Specification only (section 6.6); the relock proofs use the longer
+       bank's frames
+
+Back-to-back adoptions of held frames were found to overflow the framer's
+delay line after the review, because each adoption's record holds the output
+back and nothing in a locked stream drains it. The gate of section 6.4 (a
+frame is adopted at a provisional verdict only once earlier delay has been
+made up) bounds the line, and the framer unit runs ``framer_stress_small``
+and ``framer_stress_large`` repeat such adoptions with and without idle
+cycles.

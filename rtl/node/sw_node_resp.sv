@@ -142,42 +142,47 @@ module sw_node_resp #(
 
   lookup_t [1:0] lookup;
 
+  // Both banks are resolved side by side and the unload's bank picks one at
+  // the end. The bank bit reaches every map field, and its buffering would
+  // otherwise sit in front of the bound arithmetic.
   for (genvar u = 0; u < 2; u++) begin : g_lookup
-    logic own_this;
-    logic own_next;
-    pos_t origin_this;
-    pos_t origin_next;
+    lookup_t [1:0] by_bank;
 
-    assign own_this = unload[u].valid && map_enable[unload[u].bank];
-    assign own_next = own_this && unload[u].has_next;
-    assign origin_this = pos_t'(unload[u].phase) - pos_t'(map_offset[unload[u].bank]);
-    assign origin_next = pos_t'(unload[u].phase) - pos_t'(map_next[unload[u].bank]);
+    for (genvar b = 0; b < 2; b++) begin : g_bank
+      logic own_this;
+      logic own_next;
+      pos_t origin_this;
+      pos_t origin_next;
 
-    always_comb begin
-      lookup[u]                   = '0;
-      lookup[u].valid             = unload[u].valid;
-      lookup[u].bank              = unload[u].bank;
-      lookup[u].compare           = map_compare[unload[u].bank];
-      lookup[u].done              = unload[u].valid && unload[u].done && unload[u].shifted[0];
-      lookup[u].this_part.entry   = unload[u].psn[ENTRY_W-1:0];
-      lookup[u].this_part.shifted = unload[u].shifted[0];
-      lookup[u].this_part.low     = lane_bound(
-          pos_t'(map_offset[unload[u].bank]) - pos_t'(unload[u].phase)
-      );
-      lookup[u].this_part.high    = own_this ? lane_bound(
-          pos_t'(map_end[unload[u].bank]) - pos_t'(unload[u].phase)
-      ) : '0;
-      lookup[u].this_part.shift   = extract_shift(origin_this);
-      lookup[u].next_part.entry   = ENTRY_W'(unload[u].psn + 1'b1);
-      lookup[u].next_part.shifted = unload[u].shifted[1];
-      lookup[u].next_part.low     = lane_bound(
-          pos_t'(map_next[unload[u].bank]) - pos_t'(unload[u].phase)
-      );
-      lookup[u].next_part.high    = own_next ? lane_bound(
-          pos_t'(map_next_end[unload[u].bank]) - pos_t'(unload[u].phase)
-      ) : '0;
-      lookup[u].next_part.shift   = extract_shift(origin_next);
+      assign own_this = unload[u].valid && map_enable[b];
+      assign own_next = own_this && unload[u].has_next;
+      assign origin_this = pos_t'(unload[u].phase) - pos_t'(map_offset[b]);
+      assign origin_next = pos_t'(unload[u].phase) - pos_t'(map_next[b]);
+
+      always_comb begin
+        by_bank[b]                   = '0;
+        by_bank[b].valid             = unload[u].valid;
+        by_bank[b].bank              = 1'(b);
+        by_bank[b].compare           = map_compare[b];
+        by_bank[b].done              = unload[u].valid && unload[u].done && unload[u].shifted[0];
+        by_bank[b].this_part.entry   = unload[u].psn[ENTRY_W-1:0];
+        by_bank[b].this_part.shifted = unload[u].shifted[0];
+        by_bank[b].this_part.low     = lane_bound(pos_t'(map_offset[b]) - pos_t'(unload[u].phase));
+        by_bank[b].this_part.high    = own_this ? lane_bound(
+            pos_t'(map_end[b]) - pos_t'(unload[u].phase)
+        ) : '0;
+        by_bank[b].this_part.shift   = extract_shift(origin_this);
+        by_bank[b].next_part.entry   = ENTRY_W'(unload[u].psn + 1'b1);
+        by_bank[b].next_part.shifted = unload[u].shifted[1];
+        by_bank[b].next_part.low     = lane_bound(pos_t'(map_next[b]) - pos_t'(unload[u].phase));
+        by_bank[b].next_part.high    = own_next ? lane_bound(
+            pos_t'(map_next_end[b]) - pos_t'(unload[u].phase)
+        ) : '0;
+        by_bank[b].next_part.shift   = extract_shift(origin_next);
+      end
     end
+
+    assign lookup[u] = by_bank[unload[u].bank];
   end
 
   // --------------------------------------------------------------------------

@@ -225,17 +225,15 @@ check, or a weakness found by a probe or by reasoning.
 9. The framer relock proofs in `make formal` are bounded. Frames of COUNT
    zero are proved to depth 44 (noise of up to 13 cycles after reset, which
    holds a frame forged in the noise), and frames of one 64-bit packet, the
-   smallest that holds a false sync in payload, to depth 58 (noise of up to
-   11 cycles, where a campaign burst spans at most 5 beats). Both cut the
-   trackers' CRC verdicts and assume that the tester's own frames pass.
-   That lemma is proved from any state for frames of COUNT zero, but for
-   64-bit frames it was not decided (`make -C formal deep`, steps 0 to 21
-   of 26 in 2,400 s), so the payload proof holds only under it, and
-   `make -C formal deep` fails. Other packet sizes, frames longer than 20
-   beats, idle cycles in the legal stream and a burst that hits a framer
-   locked on the tester's frames are not covered. A frame forged from noise
-   that carries a SEQ the tester sends later defeats the two-frame bound,
-   as the specification's SEQ rules allow.
+   smallest that holds a false sync in payload, to depth 60 (noise of up to
+   13 cycles). Both cut the trackers' CRC verdicts and assume that the
+   tester's own frames pass. `make formal` proves that lemma by k-induction
+   at every depth, on the 8-bit bus, for every bank with up to 256 payload
+   bits. Other packet sizes, frames longer than 20 beats, idle cycles in the
+   legal stream and a burst that hits a framer locked on the tester's frames
+   are not covered by the relock proofs. A frame forged from noise that
+   carries a SEQ the tester sends later defeats the two-frame bound, as the
+   specification's SEQ rules allow.
 10. Coverage runs the large build's top-level tests in a Verilator model
     with loops kept as loops (`--unroll-count 1`) and C++ at -O1, because
     the default model compiled far too slowly. Its build (605 s on four
@@ -278,13 +276,18 @@ check, or a weakness found by a probe or by reasoning.
 19. The specification does not say whether packets skipped by an overrun
     advance the shift index of the later frames of the same pattern. The
     design and the reference model count only the shifts made.
-20. The reference model opens a pattern for a FIRST provisional frame that
-    later fails its CRC, where the specification ignores its FIRST flag.
-    It restarts the hunt timer at every entry to HUNT and lets the second
-    tracker keep the HUNT_LIMIT waiver, which the specification leaves open.
-    It adopts a frame that the hunt finds with its first beats already sent
-    inside a failed provisional frame, reading section 6.4 of the interface
-    specification, and the design does the same (`hunt_adopt`).
+20. The reference model opens a pattern for a FIRST provisional frame when
+    it is accepted, and a failed verdict leaves that pattern open and
+    unclean, where section 7.1 of the interface specification ignores the
+    failed frame's FIRST flag. The design does the same (`held_forged`). The
+    specification does not say where the HUNT_LIMIT count starts when a
+    frame adopted in LOCKED after a held frame fails its CRC, and the
+    reference model re-examines, after a failed adopted frame, candidates
+    whose header ends after its CRC, where section 6.4 hunts from the beat
+    after that frame. No test reaches either case. The bank rule at the
+    second tracker's boundary cannot be seen at the ports, because the hunt
+    from the same beat takes a refused candidate again in the same cycle
+    (`held_bank_rule`).
 21. The testbench leaves 32 idle beats after a LAST frame in the older
     tests, where the specification's T_W is 40. The `resp_*` tests leave 40.
 22. After `rst_n` both banks are invalid, so a frame in the first accepted
@@ -323,11 +326,38 @@ check, or a weakness found by a probe or by reasoning.
     to time one path of the same netlist 5.5 ns apart.
 31. The router's DRC report holds at most 20,000 violations, so `make pnr`
     counts no more than that in a run.
-32. With frames of one 64-bit packet, 12 cycles of noise that forge a
-    complete FIRST frame (valid header check and CRC) on the bank the
-    tester does not use, followed by a false sync in the next tester frame,
-    keep lock away past two frame lengths. The framer follows sections 6.3
-    and 6.4 of the interface specification: the second tracker's frame
-    passes one cycle before the provisional frame fails and is dropped
-    (`formal/README.rst`, section 3.7). Noise must forge 40 check bits for
-    this, so the bit-error campaign does not meet it.
+32. With frames of one 64-bit packet, 14 cycles of noise that forge two
+    overlapping sync words and headers, followed by a false sync at the end
+    of the next tester frame's payload, keep lock away past two frame
+    lengths (`make -C formal task-framer_relock-payload_noise` fails at step
+    60, `formal/README.rst` section 3.8). No second tracker runs while the
+    adopted forged frame runs, and after it fails the hunt starts behind its
+    last beat (interface specification, section 6.4). Noise must forge two
+    sync words and two headers for this, so the bit-error campaign does not
+    meet it. The earlier case of one forged frame (section 3.7) is closed by
+    holding the frame that the second tracker passes, and `held_forged`
+    relocks within 1.60 (large) and 1.65 (small) frame lengths (`make test`).
+33. The framer adopts a frame at a failed provisional verdict only while its
+    delay line has made up the delay of earlier adoptions (design document,
+    section 3.1). The line takes out two adjacent gaps in one cycle, so after
+    an adoption it can need more idle cycles or hunting beats than section
+    6.4 of the interface specification suggests, and the frame is then
+    counted as missing. The framer unit testbench decides those adoptions
+    from a cycle model of the line that follows the RTL's drain rule, the
+    top-level reference model adopts every held frame, and no top-level test
+    repeats adoptions back to back (`framer_stress_small` and
+    `framer_stress_large` do, in the unit testbench).
+34. The held-frame tests check one moment inside a hold and one after the
+    verdict for the bank in use (`held_bank_write`), and `held_window` spans
+    four frames rather than a missing count that would wrap past 256. The
+    assertion `a_adopted_miss_in_window` in the framer would fire falsely if
+    software lowered SEQ_WINDOW while an adopted frame runs, which no test
+    does.
+35. In simulation a reset synchronizer whose last flop starts released,
+    behind a reset input held low from time 0 with no falling edge, resets
+    its domain only at the first clock edge. The testbenches drive a falling
+    edge at 1 ns, so they are not affected.
+36. The egress replay queue uses the sequencer's queue with two heads, whose
+    eight-entry head buffer cost the large-build egress 224 cells and
+    0.073 ns of setup slack over its former two FIFO banks, while the
+    sequencer lost 461 cells (`make synth-unit`, unit runs).

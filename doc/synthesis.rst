@@ -147,14 +147,14 @@ the totals.
      - Small, release
    * - Cells
      - 3,346,937
-     - 2,388,071
+     - 2,418,820
      - 303,664
-     - 261,327
+     - 263,695
    * - Flops
      - 574,751
-     - 428,692
+     - 428,999
      - 54,101
-     - 50,671
+     - 50,692
    * - SRAM macros
      - 6
      - 16
@@ -162,19 +162,19 @@ the totals.
      - 14
    * - Area (um2, cells and macros)
      - 54,557,362
-     - 40,528,519
+     - 40,852,620
      - 5,414,460
-     - 5,422,138
+     - 5,451,874
    * - Worst setup slack, ``clk``
      - -2.394 ns
-     - 0.369 ns
+     - 0.184 ns
      - -2.053 ns
-     - 1.257 ns
+     - 0.437 ns
    * - Worst setup slack, ``clk``, no wires
      - not measured
-     - 4.693 ns
+     - 4.688 ns
      - not measured
-     - 4.554 ns
+     - 4.690 ns
    * - Worst setup slack, ``tck``
      - 9.751 ns
      - 9.751 ns
@@ -196,44 +196,44 @@ instances.
      - Large
      - Small
    * - ``sw_node`` (48 and 6 nodes)
-     - 2,045,035
-     - 140,842
+     - 2,074,831
+     - 143,723
    * - ``sw_shift_seq``
-     - 46,193
-     - 46,898
+     - 45,393
+     - 45,898
    * - ``sw_bist_group`` (8 and 2 groups, with BIRA)
-     - 98,638
-     - 18,756
+     - 98,712
+     - 18,825
    * - ``sw_repair_chain`` (8 and 2 chains)
-     - 41,789
-     - 5,310
+     - 41,807
+     - 5,325
    * - ``sw_egress``
-     - 38,370
-     - 12,775
+     - 38,852
+     - 12,920
    * - ``sw_tap_cfg``
-     - 26,632
-     - 5,339
+     - 26,365
+     - 5,031
    * - ``sw_slot_sched``
-     - 23,506
-     - 3,620
+     - 23,365
+     - 3,645
    * - ``sw_fuse_ctrl``
-     - 20,515
-     - 9,191
+     - 20,325
+     - 9,232
    * - ``sw_axi_src``
-     - 6,726
-     - 6,740
+     - 6,812
+     - 6,744
    * - ``sw_framer``
-     - 4,948
-     - 4,783
+     - 6,439
+     - 5,187
    * - ``sw_regs``
-     - 3,265
-     - 3,215
+     - 3,316
+     - 3,197
    * - Trees (fan-out and merge)
      - 15,801
      - 1,318
    * - Top-level glue and reset synchronizers
-     - 16,653
-     - 2,540
+     - 16,802
+     - 2,650
 
 The node fell from 63,919 to 42,598 cells in the large build (33 %) and from
 36,778 to 23,534 in the small build (36 %) with the response path change.
@@ -339,11 +339,20 @@ worst ``clk`` slack after each step of RTL changes.
    * - Slot scheduler's checked node picked a cycle ahead of its checks
      - 0.881 ns (small), -1.164 ns (large)
      - Small: sequencer beat queue count. Large: source burst address
-   * - Release: the source step and the scan path steps together
+   * - The source step and the scan path steps together
      - 1.257 ns (small), 0.369 ns (large)
      - Small: source next frame address (``frame_words`` into
        ``next_frame_addr``). Large: sequencer unload queue count
        (``buf_head`` into ``count``)
+   * - Held frames in the framer, egress replay on the shared queue with two
+       heads
+     - 0.976 ns (small), -2.496 ns (large)
+     - Large: 28 endpoints of one node's unload lookup, behind a chain of 13
+       inverters that synthesis built for the unload's bank bit
+   * - Release: node unload lookup resolved for both banks side by side
+     - 0.437 ns (small), 0.184 ns (large)
+     - Small: slot scheduler map registers. Large: sequencer beat queue
+       count (``rd_psn`` into ``count``)
 
 Each figure was measured by ``make synth-small`` or ``make synth-large`` on
 the RTL of that step, except the third, which came from the same script with
@@ -359,14 +368,16 @@ The table lists the closest endpoints of the release in the large build.
 
    * - Endpoint
      - Slack
-   * - ``u_shift_seq/u_unload_queue/count``
-     - 0.369 ns
-   * - ``u_axi_src/next_frame_addr``
-     - 0.427 ns
    * - ``u_shift_seq/u_beat_queue/count``
-     - 0.553 ns
-   * - ``g_group[6].u_bist_group/fail_total``
-     - 0.586 ns
+     - 0.184 ns
+   * - ``u_axi_src/next_frame_addr``
+     - 0.327 ns
+   * - ``u_shift_seq/u_issue/beat_rd``
+     - 0.399 ns
+   * - ``u_shift_seq/u_unload_queue/count``
+     - 0.436 ns
+   * - ``u_slot_sched/reg_map``
+     - 0.473 ns
 
 The sequencer's run expansion stepped the phase twice per cycle through a
 compare and a subtraction. It now forms phase + W and phase + 2W, each less
@@ -377,17 +388,24 @@ request from the beat count a cycle before the header decision and
 registers the body address and the next frame address. The framer's hunt
 counter counts while the limit has not expired and the compare only sets the
 expiry, and the slot scheduler registers the node under check a cycle ahead
-of its checks. No latency at the ports changed.
+of its checks. A node resolves an unload against the maps of both banks
+side by side and picks one with the unload's bank bit at the end, so the
+buffering of that bit, which reaches every map field, no longer lies in
+front of the bound arithmetic. That change was proved equal to the former
+lookup on both builds by an equivalence check of the module alone (not
+committed). No latency at the ports changed.
 
 Slack moves between runs of units whose RTL did not change, because
 synthesis trades spare time for area across the whole design. The
 sequencer's run expansion went from -1.801 ns to -3.011 ns in the large
 build between two runs that changed only the source, and the source's fetch
 address moved by 0.6 ns in the small build between two runs that changed
-only the scan path. The wire estimate from the area of the whole top
-lengthens every wire of a large top. Without wires the same netlists have
-4.554 ns (small) and 4.693 ns (large) of slack, and the routed runs of
-section 6 have more than 2.6 ns at the slow corner.
+only the scan path, and a node's unload lookup, unchanged, went to
+-2.496 ns in the large build when the framer, egress and sequencer changed.
+The wire estimate from the area of the whole top lengthens every wire of a
+large top. Without wires the release netlists have 4.690 ns (small) and
+4.688 ns (large) of slack, and the routed runs of section 6 have more than
+2.6 ns at the slow corner.
 
 6 Layout
 ========

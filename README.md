@@ -138,9 +138,9 @@ requirements are shown beside the figure.
 | BIRA repairs of maps that the exhaustive search can repair, unit testbench | 1,630 of 1,630 (100 %), no unsafe repair | at least 99 % | `make bira-rate` |
 | Memory repair at the top level, small build, 1,007 random maps with fails | 865 of 865 repairable maps repaired (100 %), no unsafe repair | at least 99 % | `make mem-campaign` |
 | Power-up repair, large build, full image (62 records), copy A uncorrectable in every word, read latency 150 cycles | 9,960 cycles | within 12,000 cycles | `make powerup` |
-| Small build synthesis at the slow corner | 261,327 cells, 50,671 flops, 14 SRAM macros, worst `clk` setup slack 1.257 ns (4.554 ns without wires), `tck` 9.754 ns | 0 ns or more | `make synth-small` |
-| Large build synthesis at the slow corner | 2,388,071 cells, 428,692 flops, 16 SRAM macros, worst `clk` setup slack 0.369 ns (4.693 ns without wires), `tck` 9.751 ns | 0 ns or more | `make synth-large` |
-| Scan node cells, large build (48 nodes) | 2,045,035, from 3,068,096 before the response path change | | `make synth-large` |
+| Small build synthesis at the slow corner | 263,695 cells, 50,692 flops, 14 SRAM macros, worst `clk` setup slack 0.437 ns (4.690 ns without wires), `tck` 9.754 ns | 0 ns or more | `make synth-small` |
+| Large build synthesis at the slow corner | 2,418,820 cells, 428,999 flops, 16 SRAM macros, worst `clk` setup slack 0.184 ns (4.688 ns without wires), `tck` 9.751 ns | 0 ns or more | `make synth-large` |
+| Scan node cells, large build (48 nodes) | 2,074,831, from 3,068,096 before the response path change | | `make synth-large` |
 | RTL line and branch coverage, both builds merged | 98.9 % of lines, 99.0 % of branches after exclusions, 49 of 49 cover points hit | 90 % each, every cover point | `make coverage` |
 | Mutants (30 drawn) | 26 killed, 2 proved equivalent, 2 waived | every mutant killed or proved, at most 2 waived | `make mutants` |
 | Gate-level test `basic`, small-build netlist | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
@@ -179,12 +179,16 @@ gives the synthesis figures per unit and per node submodule.
 Each line is a missed target, a feature not yet built, a failing or missing
 check, or a weakness found by a probe or by reasoning.
 
-1. Setup timing meets the clocks in synthesis with little margin in the
-   large build: 0.369 ns on the sequencer's unload queue count, 0.427 ns on
-   the source's next frame address and 0.586 ns on the BIST fail totals
-   (`make synth-large`). Slack moves by up to 1.2 ns between synthesis runs
-   of units whose RTL did not change, because synthesis trades spare time
-   for area across the whole design.
+1. Setup timing meets the clocks in synthesis with little margin: 0.184 ns
+   on the sequencer's beat queue count, 0.327 ns on the source's next frame
+   address and 0.473 ns on the slot scheduler's map registers in the large
+   build (`make synth-large`), and 0.437 ns on the slot scheduler's map
+   registers in the small build (`make synth-small`). Slack moves by up to
+   2.9 ns between synthesis runs of units whose RTL did not change, because
+   synthesis trades spare time for area across the whole design. One such
+   run buffered the unload bank bit of a node's command through a chain of
+   13 inverters and missed the clock by 2.496 ns in 28 endpoints of one node,
+   which resolving both banks side by side in the node removed.
 2. `make pnr` runs no antenna check and no DRC or LVS of the GDS beyond the
    router's own DRC. It lays out the large build unit by unit, without its
    distribution and merge trees, reset synchronizers and top-level glue,
@@ -193,14 +197,15 @@ check, or a weakness found by a probe or by reasoning.
    its RTL unit by unit only (`make equiv-units`, `make pnr`), which leaves
    its top-level glue unproved.
 3. The node's cell count fell by a third, not by half as the response path
-   change set out to do: 220,667 to 141,206 cells for the six nodes of the
-   small build and 3,068,096 to 2,044,718 cells for the 48 of the large
-   build (`make synth`). The response window fell from 32 packets to 4 (the
-   response logic from 102,772 to 23,172 cells in the small build). The
-   32-entry fail log, the per-chain fail counts and chain lengths, the two
-   banks' maps and the slot assembly make up the rest and are required
-   features.
-4. The sequencer grew from 18,935 to 46,898 cells in the small build
+   change set out to do: 220,667 to 143,723 cells for the six nodes of the
+   small build and 3,068,096 to 2,074,831 cells for the 48 of the large
+   build (`make synth`, with the unload lookup of both banks side by side
+   since). The response window fell from 32 packets to 4 (the response
+   logic from 102,772 to 23,172 cells in the small build, measured before the
+   lookup change). The 32-entry fail
+   log, the per-chain fail counts and chain lengths, the two banks' maps and
+   the slot assembly make up the rest and are required features.
+4. The sequencer grew from 18,935 to 45,898 cells in the small build
    (`make synth-small`) with its stimulus, control and unload queues. The
    stimulus FIFO of 128 beats is built from flops because each of its banks
    is below the macro threshold.

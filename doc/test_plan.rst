@@ -971,19 +971,19 @@ coverage per folder of ``rtl/`` after the exclusions.
      - 248 / 256
    * - ``common``
      - 100.0%
-     - 31 / 31
+     - 36 / 36
      - 100.0%
-     - 50 / 50
+     - 60 / 60
    * - ``egress``
      - 100.0%
-     - 26 / 26
+     - 25 / 25
      - 100.0%
-     - 52 / 52
+     - 44 / 44
    * - ``framer``
      - 100.0%
-     - 51 / 51
-     - 100.0%
-     - 134 / 134
+     - 72 / 72
+     - 98.7%
+     - 150 / 152
    * - ``fuse``
      - 96.8%
      - 91 / 94
@@ -1001,9 +1001,9 @@ coverage per folder of ``rtl/`` after the exclusions.
      - 30 / 30
    * - ``sched``
      - 100.0%
-     - 106 / 106
-     - 100.0%
-     - 264 / 264
+     - 102 / 102
+     - 99.6%
+     - 247 / 248
    * - ``src``
      - 100.0%
      - 83 / 83
@@ -1021,9 +1021,9 @@ coverage per folder of ``rtl/`` after the exclusions.
      - 4 / 4
    * - Overall
      - 98.9%
-     - 727 / 735
-     - 99.0%
-     - 1,362 / 1,376
+     - 748 / 756
+     - 98.8%
+     - 1,363 / 1,380
 
 Line and branch coverage each meet the 90% goal overall and in every unit.
 The table below gives the same points as reached by the top-level runs of
@@ -1041,25 +1041,26 @@ reaches.
      - Branch points
    * - Small build, top level
      - 96.7%
-     - 711 / 735
-     - 96.8%
-     - 1,332 / 1,376
+     - 731 / 756
+     - 96.7%
+     - 1,334 / 1,380
    * - Large build, top level
      - 96.3%
-     - 708 / 735
-     - 96.4%
-     - 1,327 / 1,376
+     - 728 / 756
+     - 96.2%
+     - 1,328 / 1,380
    * - Unit testbenches
-     - 96.6%
-     - 710 / 735
-     - 97.7%
-     - 1,344 / 1,376
+     - 96.7%
+     - 731 / 756
+     - 97.5%
+     - 1,346 / 1,380
 
 5.2 Cover Points
 ----------------
 
-All 49 cover points were hit in that run, and ``dv/coverage/known_unhit``
-lists none. The table gives the tests that reach the seven points that no
+All 50 cover points were hit in that run, and ``dv/coverage/known_unhit``
+lists none. ``c_prov_fail_held`` is reached by the ``held_*`` tests on both
+builds. The table gives the tests that reach the seven points that no
 test reached before this release on the small build, with their hits in
 single small-build runs.
 
@@ -1101,43 +1102,28 @@ the 128-beat FIFO.
 5.3 Cost
 --------
 
-The table gives the time and memory of the coverage models and runs, as
-recorded by the rules of ``make coverage``. The models were built with four
-C++ jobs. The machine was shared, with a load average of 10 to 50 on eight
-cores, so the wall-clock times are longer than on an idle machine. CPU and
-memory were read from the same builds.
+The table gives the wall time of the coverage models and runs, as recorded
+by the rules of ``make coverage`` in one run of ``.ci/run`` on eight cores
+that layout runs shared. The large-build model was built with its C++ in 16
+groups. CPU time and memory were not recorded in that run.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Wall time
-     - CPU time
-     - Peak memory
    * - Small-build model
-     - 346 s
-     - 410 s
-     - 0.9 GB
+     - 238 s
    * - Large-build model
-     - 605 s
-     - 1,087 s
-     - 3.1 GB
-   * - Small-build test list, 82 runs
-     - 600 s summed
-     - 498 s
-     - 0.1 GB per run
-   * - Large-build test list, 78 runs
-     - 2,861 s summed
-     - 2,144 s
-     - 0.1 GB per run
-   * - Unit models, 25 built two at a time
-     - 1,276 s
-     - not recorded
-     - not recorded
+     - 582 s
+   * - Small-build test list, 94 runs
+     - 678 s summed
+   * - Large-build test list, 92 runs
+     - 3,448 s summed
 
-The four large-build runs of ``dv/coverage/not_run`` took a further 1,010 s of
-CPU time (1,291 s summed wall time), and the longest of them, ``tap_readback``,
-took 481 s of its 600 s time-out.
+The four large-build runs of ``dv/coverage/not_run`` took 1,010 s of CPU
+time (1,291 s summed wall time) in an earlier measurement, and the longest
+of them, ``tap_readback``, took 481 s of its 600 s time-out.
 
 6 Gate-Level Simulation and Equivalence
 =======================================

@@ -540,10 +540,15 @@ and time is the wall-clock time of synthesis and layout of the run on four
 cores of a shared machine. Every run has 0 unrouted nets, 0 router DRC
 violations, both supply nets joined and a routed netlist proved equal to its
 RTL, and the gate-level tests pass on the small build's synthesized netlist.
-The machine's disk filled during the first ``small`` run, so that run was
-repeated alone (``make pnr PNR_RUNS=small``) and the check was run over all
-twelve run folders, with 12 of 12 passing. The table gives the figures of
-each run.
+The runs ``small``, ``node``, ``framer``, ``shift_seq`` and ``egress``
+were repeated on the release's RTL with ``make pnr PNR_RUNS="framer egress
+shift_seq node small"``, 5 of 5 passing, while other jobs shared the
+machine. The other seven runs come from the RTL before the held-frame,
+shared queue and node lookup changes, which reach those units only in
+simulation-only code. In that earlier run the machine's disk filled during
+the first ``small`` run, so that run was repeated alone and the check was
+run over all twelve run folders, with 12 of 12 passing. The table gives the
+figures of each run.
 
 .. list-table::
    :header-rows: 1
@@ -558,23 +563,23 @@ each run.
      - Hold, fast
      - Time (s)
    * - ``small``
-     - 298,289
+     - 296,610
      - 14
-     - 5,735,175
-     - 3.493
-     - 0.214
-     - 7.020
-     - 0.133
-     - 761
+     - 5,748,076
+     - 4.796
+     - 0.085
+     - 7.129
+     - 0.158
+     - 862
    * - ``node``
-     - 47,608
+     - 48,055
      - 0
-     - 724,270
-     - 4.586
-     - 0.297
-     - 7.034
-     - 0.181
-     - 600
+     - 727,914
+     - 4.958
+     - 0.299
+     - 7.196
+     - 0.177
+     - 196
    * - ``bist_group``
      - 17,194
      - 0
@@ -603,23 +608,23 @@ each run.
      - 0.195
      - 128
    * - ``framer``
-     - 5,964
+     - 6,940
      - 0
-     - 93,418
-     - 2.757
-     - 0.272
-     - 4.069
-     - 0.184
-     - 60
+     - 110,266
+     - 2.888
+     - 0.271
+     - 4.124
+     - 0.193
+     - 156
    * - ``shift_seq``
-     - 56,234
+     - 55,417
      - 10
-     - 1,730,528
-     - 5.400
-     - 0.288
-     - 7.422
-     - 0.168
-     - 320
+     - 1,717,510
+     - 5.565
+     - 0.218
+     - 7.502
+     - 0.122
+     - 425
    * - ``slot_sched``
      - 26,686
      - 0
@@ -630,14 +635,14 @@ each run.
      - 0.199
      - 158
    * - ``egress``
-     - 43,641
+     - 44,061
      - 4
-     - 999,550
-     - 6.466
-     - 0.245
-     - 7.807
-     - 0.148
-     - 161
+     - 1,027,073
+     - 5.886
+     - 0.246
+     - 7.642
+     - 0.195
+     - 412
    * - ``axi_src``
      - 7,611
      - 2

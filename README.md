@@ -141,31 +141,36 @@ requirements are shown beside the figure.
 | Small build synthesis at the slow corner | 263,695 cells, 50,692 flops, 14 SRAM macros, worst `clk` setup slack 0.437 ns (4.690 ns without wires), `tck` 9.754 ns | 0 ns or more | `make synth-small` |
 | Large build synthesis at the slow corner | 2,418,820 cells, 428,999 flops, 16 SRAM macros, worst `clk` setup slack 0.184 ns (4.688 ns without wires), `tck` 9.751 ns | 0 ns or more | `make synth-large` |
 | Scan node cells, large build (48 nodes) | 2,074,831, from 3,068,096 before the response path change | | `make synth-large` |
-| RTL line and branch coverage, both builds merged | 98.9 % of lines, 99.0 % of branches after exclusions, 49 of 49 cover points hit | 90 % each, every cover point | `make coverage` |
+| RTL line and branch coverage, both builds merged | 98.9 % of lines, 98.8 % of branches after exclusions, 50 of 50 cover points hit | 90 % each, every cover point | `make coverage` |
 | Mutants (30 drawn) | 26 killed, 2 proved equivalent, 2 waived | every mutant killed or proved, at most 2 waived | `make mutants` |
 | Gate-level test `basic`, small-build netlist | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
 | Control outputs after reset from X, small-build netlist | none unknown, with either reset released first | every control output known | `make gate` |
-| Equivalence of the synthesized small build with its RTL | equivalent, 2,293 outputs and 2,548 macro pins, 279 s | equal | `make equiv` |
-| Equivalence of synthesized large-build units with their RTL | 10 of 10 equivalent, measured before `sw_tap_cfg` joined the list (it was proved alone and in `make pnr`) | equal | `make equiv-units` |
-| Formal proofs | framer relock to depth 44 (frames of COUNT zero) and 58 (one 64-bit packet, false sync in payload), CRC lemma to depth 18 from any state, slot bit accounting to depth 15, all pass, 472 s in all | | `make formal` |
+| Equivalence of the synthesized small build with its RTL | equivalent, 2,293 outputs and 2,548 macro pins, 279 s, measured before this release's framer, queue and node changes (the release's routed small build is proved equal in `make pnr`) | equal | `make equiv` |
+| Equivalence of synthesized large-build units with their RTL | 10 of 10 equivalent, measured before `sw_tap_cfg` joined the list and before this release's framer, queue and node changes (`sw_tap_cfg` was proved alone, and the release's routed framer, egress, sequencer and node in `make pnr`) | equal | `make equiv-units` |
+| Formal proofs | framer relock to depth 44 (frames of COUNT zero) and 60 (one 64-bit packet, false sync in payload), noise up to 13 cycles in both, CRC lemma by k-induction at every depth, slot bit accounting to depth 15, all pass, 185 s with the checks side by side | | `make formal` |
 
 `make pnr` lays out the small build whole and the large build unit by unit
 (its trees, reset synchronizers and top-level glue are not laid out). Every
 run below has all nets routed, no router DRC violation, positive setup and
 hold slack at the slow and fast corners after extraction, and a routed
-netlist proved equal to its RTL (`make pnr`, 12 of 12 runs pass).
+netlist proved equal to its RTL (`make pnr`, 12 of 12 runs pass). The runs
+`small`, `node`, `framer`, `shift_seq` and `egress` were repeated on this
+release's RTL (`make pnr PNR_RUNS="framer egress shift_seq node small"`, 5
+of 5 pass, on eight cores that other jobs shared). The other seven were laid
+out on the RTL before it, whose changes since reach those units only in
+simulation-only code.
 
 | Run | Part | Cells | Macros | Area (um2) | Setup slow / fast (ns) | Hold slow / fast (ns) | Time (s) |
 |-----|------|-------|--------|------------|------------------------|-----------------------|----------|
-| `small` | small build, whole | 298,289 | 14 | 5,735,175 | 3.493 / 7.020 | 0.214 / 0.133 | 761 |
-| `node` | large build, one scan node | 47,608 | 0 | 724,270 | 4.586 / 7.034 | 0.297 / 0.181 | 600 |
+| `small` | small build, whole | 296,610 | 14 | 5,748,076 | 4.796 / 7.129 | 0.085 / 0.158 | 862 |
+| `node` | large build, one scan node | 48,055 | 0 | 727,914 | 4.958 / 7.196 | 0.299 / 0.177 | 196 |
 | `bist_group` | large build, one BIST group with BIRA | 17,194 | 0 | 224,802 | 6.060 / 7.690 | 0.281 / 0.192 | 176 |
 | `repair_chain` | large build, one repair chain | 7,434 | 0 | 123,454 | 4.641 / 4.851 | 0.242 / 0.193 | 70 |
 | `fuse_ctrl` | large build, fuse controller | 23,699 | 0 | 369,004 | 3.798 / 4.485 | 0.298 / 0.195 | 128 |
-| `framer` | large build, framer | 5,964 | 0 | 93,418 | 2.757 / 4.069 | 0.272 / 0.184 | 60 |
-| `shift_seq` | large build, sequencer | 56,234 | 10 | 1,730,528 | 5.400 / 7.422 | 0.288 / 0.168 | 320 |
+| `framer` | large build, framer | 6,940 | 0 | 110,266 | 2.888 / 4.124 | 0.271 / 0.193 | 156 |
+| `shift_seq` | large build, sequencer | 55,417 | 10 | 1,717,510 | 5.565 / 7.502 | 0.218 / 0.122 | 425 |
 | `slot_sched` | large build, slot scheduler | 26,686 | 0 | 387,276 | 4.293 / 6.978 | 0.285 / 0.199 | 158 |
-| `egress` | large build, egress | 43,641 | 4 | 999,550 | 6.466 / 7.807 | 0.245 / 0.148 | 161 |
+| `egress` | large build, egress | 44,061 | 4 | 1,027,073 | 5.886 / 7.642 | 0.246 / 0.195 | 412 |
 | `axi_src` | large build, in-system source | 7,611 | 2 | 394,606 | 4.882 / 7.436 | 0.261 / 0.171 | 177 |
 | `tap_cfg` | large build, TAP side | 29,754 | 0 | 487,286 | 7.610 / 8.340 | 0.463 / 0.198 | 97 |
 | `regs` | large build, register block | 3,552 | 0 | 55,533 | 4.588 / 7.012 | 0.312 / 0.196 | 55 |
@@ -241,15 +246,15 @@ check, or a weakness found by a probe or by reasoning.
    specification's SEQ rules allow.
 10. Coverage runs the large build's top-level tests in a Verilator model
     with loops kept as loops (`--unroll-count 1`) and C++ at -O1, because
-    the default model compiled far too slowly. Its build (605 s on four
-    jobs) and its 78 runs (2,144 s of CPU) make `make coverage` longer, and
-    CI stays above its half-hour aim: `.ci/run` took 2,968 s for `make lint
-    test elab coverage formal mutants` in a fresh clone on eight shared
-    cores. The large build's `tap_readback`,
-    `tap_config_scan`, `tap_trst_guard` and `reset_trst_only` (1,010 s of
-    CPU) are not run in Verilator. They are listed with their reason in
-    `dv/coverage/not_run`, and each passed there once and reached no point
-    that other runs miss.
+    the default model compiled far too slowly. CI stays above its half-hour
+    aim: `.ci/run` took 2,891 s in a fresh clone on eight cores that a
+    four-core layout run shared, of which lint 95 s, test 1,261 s, elab 5 s,
+    coverage 1,207 s, formal 185 s and mutants 138 s, as `.ci/run` prints
+    them. Coverage, formal and mutants together took 1,530 s. The large
+    build's `tap_readback`, `tap_config_scan`, `tap_trst_guard` and
+    `reset_trst_only` (1,010 s of CPU) are not run in Verilator. They are
+    listed with their reason in `dv/coverage/not_run`, and each passed there
+    once and reached no point that other runs miss.
 11. The cover point `c_record_queue_full` is reached only on the large
     build (`record_queue_overflow`), whose full record queue the small
     build's stimulus cannot reach (item 5).

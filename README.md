@@ -28,7 +28,8 @@ in fuses.
   that straddle bus words and a CRC-32C, with idle beats allowed anywhere.
 - Framer with sync search at every beat boundary, a provisional first frame
   after a loss, a second tracker that takes over when the provisional frame
-  was a false sync, and missing-frame counts.
+  was a false sync (also with a frame it has already passed), and
+  missing-frame counts.
 - Two slot map banks with write protection and validation, so nodes join or
   leave at a pattern boundary while the others keep shifting.
 - Lockstep shifting of every node from one stimulus FIFO, padding of short

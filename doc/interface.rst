@@ -541,6 +541,40 @@ SEQ_WINDOW frames were lost since the reference frame. A false sync can name
 either bank, so the bank with the longer frames sets the bound. Otherwise
 lock returns once HUNT_LIMIT has expired.
 
+6.7 Pin input given up
+----------------------
+
+A run of the in-system source that waits for the pins gives them up after
+PIN_TIMEOUT cycles without a pin beat (section 16.5) and pulses
+``pins_cut``. From the cycle after the pulse the framer sees no pin beat.
+Instead it feeds itself zero beats, one per cycle, until it holds no pin
+state, that is until ``idle`` would be high with the pins silent. Every
+frame in progress therefore ends at its own length, and a partial sync word
+or header is broken by the zero beats. The zero beats go through the framer
+as pin beats would, with these exceptions:
+
+* A delivered frame in progress at the pulse (a frame tracked in LOCKED or a
+  provisional frame) is cut. It fails its CRC whatever its beats hold, and
+  it receives one frame record with CRCE and CUT set. A provisional frame
+  that is cut is not a false sync. It is recorded as a frame tracked in
+  LOCKED that failed its CRC, no frame is adopted, and the second tracker
+  and any held frame are discarded. After the cut frame the framer is in
+  LOCKED, as after any frame that fails its CRC in LOCKED.
+* When no delivered frame is in progress but the framer holds other pin
+  state (beats of a sync word or of a header not yet checked, a frame being
+  adopted), one record with CUT set and CRCE clear is made at the pulse. Its
+  RSEQ is the SEQ of the frame being adopted, or zero. An adopted frame that
+  is cut receives no ADOPT record. Such a record leaves the reference frame
+  unchanged.
+* When the framer holds no pin state at the pulse, nothing is reported and
+  no zero beat is fed.
+
+No zero beat can start a frame, because it cannot match the sync word. A
+CUT record is a transport error. It makes the open pattern unclean, so the
+pattern is not captured, and it makes unload invalid in every node (section
+7.2). Compare results of a cut frame are discarded with its failed verdict
+(section 9.1).
+
 7 Patterns
 ==========
 
@@ -560,8 +594,8 @@ in order and applies these rules.
   payload is delivered, but it cannot lead to a capture.
 * A non-FIRST frame whose BANK differs from the open pattern's bank fails the
   header check in the same way as an invalid bank.
-* An open pattern becomes unclean on a CRC error, an overrun, an adopted frame
-  or a packet total above L.
+* An open pattern becomes unclean on a CRC error, an overrun, an adopted frame,
+  a CUT record or a packet total above L.
 * At a LAST frame's verdict the pattern closes. It is captured when it is
   open, clean, the LAST frame passed its CRC and the packet total equals L.
   Otherwise the capture is suppressed, and an orphan LAST frame is reported
@@ -579,7 +613,7 @@ are compared only while the node's unload is valid. Unload becomes valid in a
 node when it completes a capture handshake without timeout. It becomes
 invalid in every node at once on reset, on a suppressed or abandoned pattern,
 on a missing frame (nonzero or unknown missing count), on an overrun, on an
-adopted frame and on a provisional frame that fails its CRC. A node that is
+adopted frame, on a CUT record and on a provisional frame that fails its CRC. A node that is
 not enabled in the captured pattern's bank, or that times out, has its unload
 invalid after the capture.
 
@@ -754,7 +788,9 @@ frame. The table gives the egress frame layout.
 Payload bits that an enabled node owns carry its responses (stream mode) or
 its response, fail flag and zero (compare mode). Bits of packets that were
 not shifted because of an overrun carry zero in owned positions. All other
-bits, including padding, are the ingress bits unchanged (node bypass).
+bits, including padding, are the ingress bits unchanged (node bypass). The
+zero beats that complete a cut frame (section 6.7) are ingress beats of
+value zero.
 
 The egress sends beats in order, at most one per cycle, with
 ``pkt_out_valid`` low in between. Its latency is not fixed. A payload beat
@@ -808,9 +844,13 @@ listed below.
    * - Bits
      - Field
      - Meaning
-   * - 31:28
+   * - 31:29
      - RSVD
      - Zero
+   * - 28
+     - CUT
+     - The pins were given up inside the record's frame, or before any frame
+       (section 6.7)
    * - 27
      - PROV
      - This frame is provisional
@@ -835,7 +875,7 @@ listed below.
      - The record's frame failed its CRC
    * - 16
      - RV
-     - Bits 26:8 hold a record
+     - Bits 28 and 26:8 hold a record
    * - 15:8
      - RSEQ
      - SEQ of the record's frame
@@ -851,7 +891,7 @@ LAST frame is final once the capture outcome is known, at most T_W cycles
 after the frame's verdict. Other records are final at the verdict. Each
 status header carries the oldest final record not yet sent, so every record
 appears in exactly one header. A transport error is reported exactly once,
-as CRCE, ADOPT or a missing count, and a missing frame is counted only in the
+as CRCE, ADOPT, CUT or a missing count, and a missing frame is counted only in the
 record of the frame that follows the gap. When a record becomes final while 16
 final records wait and no status header is sent in that cycle, the new record
 is dropped and STATUS.REC_OVF is set. A record that becomes final in the cycle
@@ -1037,8 +1077,8 @@ The global registers are listed below. Counters are 32 bits and wrap.
    * - 0x028
      - LAST_RECORD
      - RO
-     - Bits 26:8 and 15:8 of the last status header sent with a record, in the
-       same positions, [16] set once a record has been sent
+     - Bits 28, 26:8 and 15:8 of the last status header sent with a record, in
+       the same positions, [16] set once a record has been sent
    * - 0x040
      - FRAMES_OK
      - RO
@@ -1593,10 +1633,24 @@ the following hold:
   beats.
 
 ``active`` rises at the earliest in the cycle after such a cycle, so a pin
-frame is never cut short by the source. If the pins stop inside a frame, or
-after beats that begin a sync word, the run waits with BUSY set and ACTIVE
-clear until later pin beats end the frame or break the sync word, or until
-CTRL.ABORT. While ``active`` is high the pins are not seen by the framer.
+frame that keeps arriving is never cut short by the source. While
+``active`` is high the pins are not seen by the framer.
+
+A run waits for the pins while it is busy, a checked frame waits to be sent,
+``active`` is low and ``pins_idle`` is low. The source counts the waiting
+cycles in which ``pkt_in_valid`` is low, and the count restarts at zero in
+every cycle in which ``pkt_in_valid`` is high or the run does not wait. In
+the cycle in which the count reaches the larger of PIN_TIMEOUT and 8, the
+source gives up the pins. It pulses ``pins_cut`` for one cycle and sets
+STATUS.PIN_CUT. From the cycle after the pulse until the run ends, pin beats
+are not seen by the framer, as while ``active`` is high, and the framer
+completes or breaks what it holds with zero beats (section 6.7). ``active``
+then rises as above, at most F + 12 cycles after the pulse, where F is the
+number of beats that the open frame still lacked. A pin beat in the cycle in
+which the count would reach the limit restarts the count, so the pins are
+not given up in that cycle. Giving up the pins is a transport error,
+reported once in the egress records (section 10.3). It is not an error of
+the run, which goes on and ends with DONE as usual.
 
 16.6 Abort and errors
 ---------------------
@@ -1691,6 +1745,19 @@ The source takes ``CFG``, ``bank_t``, ``axi_req_t``, ``axi_rsp_t``,
      - in
      - 1
      - No pin frame is in progress in the framer
+   * - ``pin_beat``
+     - in
+     - 1
+     - ``pkt_in_valid`` of the pins
+   * - ``pins_cut``
+     - out
+     - 1
+     - The pins are given up, one-cycle pulse (section 16.5)
+   * - ``pins_off``
+     - out
+     - 1
+     - The pins are not seen by the framer, from the cycle after
+       ``pins_cut`` until the run ends
    * - ``active``
      - out
      - 1
@@ -1721,11 +1788,12 @@ The source takes ``CFG``, ``bank_t``, ``axi_req_t``, ``axi_rsp_t``,
 
 The source answers in the window at 0x70000 under the access rules of section
 13.1. Each access is answered with one cycle of ``ready`` two cycles after the
-request. A write of BASE_ADDR, FRAME_COUNT or RETRY_LIMIT while BUSY is
-refused, as is a write of CTRL with START set while BUSY or while FRAME_COUNT
-is zero. A refused CTRL write has no effect, including its ABORT bit. START
-clears DONE, ERROR, ABORTED, ERR_CODE, ERR_ADDR and the counters. The table
-lists the registers. All reset to zero except RETRY_LIMIT.
+request. A write of BASE_ADDR, FRAME_COUNT, RETRY_LIMIT or PIN_TIMEOUT
+while BUSY is refused, as is a write of CTRL with START set while BUSY or
+while FRAME_COUNT is zero. A refused CTRL write has no effect, including its
+ABORT bit. START clears DONE, ERROR, ABORTED, PIN_CUT, ERR_CODE, ERR_ADDR and
+the counters. The table lists the registers. All reset to zero except
+RETRY_LIMIT and PIN_TIMEOUT.
 
 .. list-table::
    :header-rows: 1
@@ -1742,7 +1810,7 @@ lists the registers. All reset to zero except RETRY_LIMIT.
      - STATUS
      - RO
      - [0] BUSY, [1] ACTIVE, [2] DONE, [3] ERROR, [4] ABORTED,
-       [10:8] ERR_CODE
+       [5] PIN_CUT, [10:8] ERR_CODE
    * - 0x008
      - IRQ_STATUS
      - W1C
@@ -1783,6 +1851,11 @@ lists the registers. All reset to zero except RETRY_LIMIT.
      - RESP_ERRORS
      - RO
      - Failed reads of a frame with an error response
+   * - 0x030
+     - PIN_TIMEOUT
+     - RW
+     - [15:0] waiting cycles without a pin beat before the pins are given
+       up, reset 1,024 (section 16.5)
 
 The counters are 32 bits and wrap. A failed read is counted once however
 many of its beats were bad, and the final failure of a run is counted as
@@ -2800,13 +2873,28 @@ header at word i has TYPE 1, MARKER 0xA5, reserved bits zero and a COUNT of
 6. The insertion is accepted by the first pass whose CRC matches the CRC
    field of the header that the pass uses, and the scan goes on after its
    last data word.
-7. Where both passes miss, the insertion is skipped when copy B's header word
-   is blank and every word of the first pass is skippable, and the scan goes
-   on after the words of the pass. The load fails otherwise.
+7. Where both passes miss and copy B's header word is blank, the header is
+   torn. The scan goes on at the first word of the first pass that is not
+   skippable, or after the words of the pass where every one of them is
+   skippable. The load fails where both passes miss and copy B's header word
+   is not blank.
 
 The second pass reuses the words of the first pass that came from copy B,
 and takes copy A's word from the first pass where copy B's is
-uncorrectable, so no word of the array is read twice in a load.
+uncorrectable. A word is therefore read twice in a load only at a torn
+header, where the scan goes back to a word that the passes have read.
+
+A torn header is left by a programming run that was cut while it burned
+copy A's header word. The run had written its data words to both copies and
+had not yet started copy B's header (section 19.3), so copy B's header word
+is blank and the data words are skippable. The torn word holds any subset of
+the header's bits. It may read as uncorrectable, as skippable, as an invalid
+header, or, after a miscorrection, as a valid header with a wrong COUNT and
+CRC. Rules 1, 2 and 4 pass over the first three. In the last case the
+passes miss, and rule 7 goes on at the first word that is not skippable,
+which is the header of the next insertion where the wrong COUNT reaches
+into it. The insertion of the torn header is not applied, and a later run
+writes its spares again.
 
 A failed load applies no record at all. It sets ``load_done`` and
 ``load_fail`` together and raises the LOAD_FAIL interrupt. After a complete
@@ -2826,9 +2914,12 @@ they can be checked at the ports alone:
 - A record is applied only by a load that ends with ``load_fail`` clear, and
   only as part of an insertion whose data words match the CRC field of the
   header that gave their COUNT.
-- Every read is at a fuse address below ``fuse_bits / 64``, and no word is
-  read twice, so a load reads at most ``fuse_bits / 64`` words (64 in the
-  large build, 16 in the small build).
+- Every read is at a fuse address below ``fuse_bits / 64``. No word is read
+  twice except at a torn header, where the word at which the scan goes on
+  is read again in each copy that the header position reads. A load of an
+  image without torn headers reads at most ``fuse_bits / 64`` words (64 in
+  the large build, 16 in the small build), and each torn header adds at most
+  two reads.
 - Take an image of complete insertions in which each header word has at most
   four bit errors in each copy, and each data word at most two in each copy
   and at most one in one of them. The load then either applies every record
@@ -3062,8 +3153,9 @@ read costs L + 3 cycles, because the next request is issued three cycles after
 ``rvalid``. The broadcast needs about four cycles per data word with the
 chains ready, and the drain ``mems_per_group + 2`` cycles. A full image with
 copy A readable is 33 reads (both header words and 31 data words), and with
-copy A uncorrectable at every word 64 reads. No load reads more than 64
-words (section 19.2), so at L = 150 the worst case is about
+copy A uncorrectable at every word 64 reads. No load of an image without
+torn headers reads more than 64 words (section 19.2), so at L = 150 the
+worst case is about
 64 x 153 + 4 x 31 + 34, or 9,950 cycles.
 
 The unit testbench measures the time from the release of ``rst_n`` to
@@ -3133,6 +3225,10 @@ The cases are listed in the table.
        word's bits
      - The load applies the insertion whole or not at all, without a flag,
        and the repeated run is restored
+   * - Reset after every bit of copy A's and copy B's header burn, followed by
+       a later run and a load
+     - The later insertion and every earlier one are applied, without a
+       flag, and the torn insertion is applied whole or not at all
    * - Interrupted insertion (blank header word, headless data words) and
        a later run
      - The run appends after the headless words and both insertions load
@@ -3166,10 +3262,10 @@ These limits are known and not covered by the design:
 - A header word with five or more bit errors can decode as a skippable word,
   so its insertion is lost without a flag. The rules of section 19.2 hold
   for up to four bit errors in a header word.
-- A run cut while copy A's header was burned can leave a header whose
-  partial COUNT, after a miscorrection, reaches past the run's own data
-  words. Where a later run has appended its insertion within that reach, the
-  load fails although the later insertion is intact.
+- A torn header is recognized through copy B's blank header word. Where
+  copy B's header word of the torn insertion also has bit errors, or a data
+  word of the torn insertion reads as not skippable (three or more bit
+  errors in a copy), the load fails as for any other damaged header.
 - The power-up time of a full image has been measured against the chain model
   of the unit testbench only. At the top level, the test ``mem_smoke`` checks
   the bound of section 19.6 for a blank image only.

@@ -16,6 +16,9 @@ localparam bit [19:0] REG_SEQ_WINDOW = 20'h00020;
 localparam bit [19:0] REG_HUNT_LIMIT = 20'h00024;
 localparam bit [19:0] REG_LAST_RECORD = 20'h00028;
 localparam bit [19:0] REG_COUNTERS = 20'h00040;
+
+// Record bits of a status header, as LAST_RECORD holds them
+localparam bit [31:0] RECORD_BITS = 32'h17FF_FF00;
 localparam bit [19:0] REG_BANK_CTRL = 20'h01800;
 localparam bit [19:0] REG_BANK_STATUS = 20'h01804;
 
@@ -77,7 +80,7 @@ class tb_scoreboard;
     status = take_field(observed, FIELD_BEATS);
     if (frame.source >= 0) egress_status[frame.source] = status;
     if (status[16]) record_history.push_back(status);
-    if (status[31:28] != 0) log.error($sformatf("%s: status RSVD 0x%h", name, status[31:28]));
+    if (status[31:29] != 0) log.error($sformatf("%s: status RSVD 0x%h", name, status[31:29]));
     if (status[27] != expect_item.prov)
       log.error($sformatf("%s: PROV %0b, expected %0b", name, status[27], expect_item.prov));
     if (status[7:0] != expect_item.seq)
@@ -139,6 +142,11 @@ class tb_scoreboard;
         event_pos++;
         continue;
       end
+      if (frame.cut_only) begin
+        model.process_cut(frame);
+        event_pos++;
+        continue;
+      end
       if (monitor.beats.size() < need) break;
       begin
         beat_t observed[$];
@@ -194,14 +202,14 @@ class tb_scoreboard;
       bit [31:0] seen = observed_records.pop_front();
       tb_record expected = model.records.pop_front();
       if (expected.compare_fail_open) expected.compare_fail = seen[19];
-      while ((seen & 32'h07FF_FF00) != expected.header_bits() && may_drop.exists(expected.source) &&
+      while ((seen & RECORD_BITS) != expected.header_bits() && may_drop.exists(expected.source) &&
              model.records.size() > 0) begin
         dropped.push_back(expected);
         expected = model.records.pop_front();
       end
       if (debug)
         $display("[%0t] RECORD seen %s, model %s", $time, decode_record(seen), expected.describe());
-      if ((seen & 32'h07FF_FF00) != expected.header_bits())
+      if ((seen & RECORD_BITS) != expected.header_bits())
         log.error($sformatf(
                   "record: status 0x%08h (%s), expected %s",
                   seen,
@@ -216,14 +224,15 @@ class tb_scoreboard;
 
   function string decode_record(bit [31:0] status);
     return $sformatf(
-        "RSEQ %0d CAP %0d MISS %0d ADOPT %0b CMPF %0b OVR %0b CRCE %0b",
+        "RSEQ %0d CAP %0d MISS %0d ADOPT %0b CMPF %0b OVR %0b CRCE %0b CUT %0b",
         status[15:8],
         status[26:25],
         status[24:21],
         status[20],
         status[19],
         status[18],
-        status[17]
+        status[17],
+        status[28]
     );
   endfunction
 
@@ -345,11 +354,17 @@ class tb_env;
     monitor.step();
     prior = driver.sent.size();
     driver.step();
-    if (driver.sent.size() > prior) lagging.push_back(driver.sent.pop_back());
+    if (driver.sent.size() > prior) begin
+      tb_sent_t item = driver.sent.pop_back();
+      if (!model.pins_off) lagging.push_back(item);
+    end
     while (lagging.size() > 0 && driver.cycle - lagging[0].cycle >= model_lag) begin
       tb_sent_t item = lagging.pop_front();
       model.push_beat(item.data, item.frame_id, item.index, item.cycle);
     end
+
+    // The give-up needs every driven beat in the model, so it is armed only with no lag
+    void'(model.pin_step(vif.pkt_in_valid === 1'b1, driver.cycle));
     source.step();
     if (started) board.match();
   endfunction
@@ -573,7 +588,7 @@ class tb_env;
     if (value[2] != model.pattern_open) log.error($sformatf("STATUS.PATTERN_OPEN %0b", value[2]));
     if (value[4]) log.error("STATUS.REC_OVF set");
     if (board.record_seen)
-      apb.check(REG_LAST_RECORD, board.last_record_header & 32'h07FF_FF00, "LAST_RECORD");
+      apb.check(REG_LAST_RECORD, board.last_record_header & RECORD_BITS, "LAST_RECORD");
     apb.read(REG_IRQ_STATUS, value);
     check_irq(value, 0, model.ever(CNT_CRC_ERR), "CRC_ERR", 1);
     check_irq(value, 1, model.ever(CNT_LOCK_LOSS), "LOCK_LOST");

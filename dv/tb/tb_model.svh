@@ -22,10 +22,14 @@ class tb_fevent;
   bit crc_ok;
   tb_bank cfg;
   int source;
+  // The pins were given up inside the frame, or the event is a lone CUT record
+  bit cut;
+  bit cut_only;
 
   function string describe();
+    if (cut_only) return $sformatf("CUT record RSEQ %0d", seq);
     return $sformatf(
-        "SEQ %0d%s%s%s bank %0d COUNT %0d beats %0d..%0d%s",
+        "SEQ %0d%s%s%s bank %0d COUNT %0d beats %0d..%0d%s%s",
         seq,
         first ? " FIRST" : "",
         last ? " LAST" : "",
@@ -34,7 +38,8 @@ class tb_fevent;
         count,
         start,
         stop - 1,
-        adopt ? " adopted" : ""
+        adopt ? " adopted" : "",
+        cut ? " cut" : ""
     );
   endfunction
 endclass
@@ -45,6 +50,7 @@ class tb_record;
   bit overrun;
   bit compare_fail;
   bit adopt;
+  bit cut;
   int miss;
   int capture;
   int source;
@@ -52,21 +58,24 @@ class tb_record;
   // CMPF is taken as seen, where a node clear raced the commit
   bit compare_fail_open;
 
-  // Status header bits 26:8 with RV set
+  // Status header bits 28 and 26:8 with RV set
   function bit [31:0] header_bits();
-    return {5'b0, 2'(capture), 4'(miss), adopt, compare_fail, overrun, crc_error, 1'b1, seq, 8'h00};
+    return {
+      3'b0, cut, 1'b0, 2'(capture), 4'(miss), adopt, compare_fail, overrun, crc_error, 1'b1, seq, 8'h00
+    };
   endfunction
 
   function string describe();
     return $sformatf(
-        "RSEQ %0d CAP %0d MISS %0d ADOPT %0b CMPF %0b OVR %0b CRCE %0b",
+        "RSEQ %0d CAP %0d MISS %0d ADOPT %0b CMPF %0b OVR %0b CRCE %0b CUT %0b",
         seq,
         capture,
         miss,
         adopt,
         compare_fail,
         overrun,
-        crc_error
+        crc_error,
+        cut
     );
   endfunction
 endclass
@@ -99,6 +108,11 @@ typedef enum int {
   CNT_HDR_REJECT,
   CNT_NUM
 } counter_e;
+
+// Source of the zero beats that complete what the framer holds when the pins are given up
+localparam int FILL_SOURCE = -3;
+localparam int PIN_TIMEOUT_RESET = 1024;
+localparam int PIN_LIMIT_MIN = 8;
 
 typedef enum int {
   FR_HUNT,
@@ -152,6 +166,15 @@ class tb_model;
 
   tb_fevent events[$];
   bit debug;
+
+  // Pin wait of the in-system source, counted at the pins
+  int pin_timeout = PIN_TIMEOUT_RESET;
+  bit pin_waiting;
+  int pin_count;
+  bit pins_off;
+  longint cut_cycle = -1;
+  int cut_fill;
+  int cuts;
 
   // Pattern tracker
   bit pattern_open;
@@ -322,6 +345,12 @@ class tb_model;
     open_copy = 0;
     second_active = 0;
     events.delete();
+    pin_timeout = PIN_TIMEOUT_RESET;
+    pin_waiting = 0;
+    pin_count = 0;
+    pins_off = 0;
+    cut_cycle = -1;
+    cut_fill = 0;
     pattern_open = 0;
     shift_index  = 0;
     seq_window   = 8;
@@ -406,6 +435,9 @@ class tb_model;
     bit waived;
     frame = null;
     if (field(start) != SYNC_WORD) return 0;
+    // A header completed by zero fill is broken, whatever its bits
+    for (int j = FIELD_BEATS; j < 2 * FIELD_BEATS; j++)
+      if (in_source[start+j] == FILL_SOURCE) return 0;
     header = field(start + FIELD_BEATS);
     if (header_crc(header) != header[7:0]) return 0;
     if (header[31]) return 0;
@@ -544,7 +576,7 @@ class tb_model;
   endfunction
 
   function void end_frame(int beat);
-    bit good = frame_crc_ok(current);
+    bit good = frame_crc_ok(current) && !current.cut;
     if (in_adopt) begin
       in_adopt = 0;
       if (good) begin
@@ -564,7 +596,7 @@ class tb_model;
     current.crc_ok = good;
     events.push_back(current);
     delivered_end = current.stop;
-    if (current.prov && !good) begin
+    if (current.prov && !good && !current.cut) begin
       if (second_active && second_mode == FR_FRAME && second_frame.stop - 1 > beat) begin
         tb_fevent adopted = second_frame;
         adopted_miss(adopted, beat);
@@ -641,6 +673,80 @@ class tb_model;
 
   function bit locked();
     return mode != FR_HUNT;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Pins given up by the in-system source
+  // --------------------------------------------------------------------------
+
+  function int pin_limit();
+    return (pin_timeout > PIN_LIMIT_MIN) ? pin_timeout : PIN_LIMIT_MIN;
+  endfunction
+
+  // One cycle of the source's wait, with pkt_in_valid of that cycle. Returns 1 on the give-up.
+  function bit pin_step(bit beat, longint cycle);
+    if (!pin_waiting || pins_off) return 0;
+    if (beat) begin
+      pin_count = 0;
+      return 0;
+    end
+    pin_count++;
+    if (pin_count < pin_limit()) return 0;
+    pin_waiting = 0;
+    pins_off = 1;
+    cut_cycle = cycle;
+    cut_fill = cut_pins(cycle);
+    return 1;
+  endfunction
+
+  // The newest beats since the end of the last frame begin a sync word, or hold a whole sync
+  // word and part of a header
+  function bit sync_in_progress();
+    int size = in_beats.size();
+    int floor = (mode == FR_GAP) ? bound : hunt_pos;
+    for (int held = 1; held < 2 * FIELD_BEATS; held++) begin
+      int start = size - held;
+      bit match = 1;
+      if (start < floor || start < 0) break;
+      for (int j = 0; j < FIELD_BEATS && j < held; j++)
+        if (in_beats[start+j] != beat_t'(SYNC_WORD >> (j * W))) match = 0;
+      if (match) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit holds_pin_state();
+    return mode == FR_FRAME || sync_in_progress();
+  endfunction
+
+  // The framer feeds itself zero beats until it holds no pin state. Returns their number.
+  function int cut_pins(longint cycle);
+    int fed = 0;
+    cuts++;
+    if (mode == FR_FRAME && !in_adopt) begin
+      current.cut = 1;
+      second_active = 0;
+    end else if (holds_pin_state()) begin
+      tb_fevent note = new();
+      note.cut = 1;
+      note.cut_only = 1;
+      note.source = FILL_SOURCE;
+      if (mode == FR_FRAME) begin
+        note.seq = current.seq;
+        note.source = current.source;
+        current.cut = 1;
+      end
+      events.push_back(note);
+    end
+    if (debug)
+      $display("[%0t] PINS given up at cycle %0d, %s", $time, cycle,
+               (mode == FR_FRAME) ? current.describe() : (holds_pin_state() ? "sync word held" :
+                                                                                "no pin state"));
+    while (holds_pin_state()) begin
+      push_beat('0, FILL_SOURCE, -1, cycle + 1 + fed);
+      fed++;
+    end
+    return fed;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -749,6 +855,7 @@ class tb_model;
     record.overrun = overrun;
     record.compare_fail = compare_fail;
     record.adopt = frame.adopt;
+    record.cut = frame.cut;
     record.miss = frame.miss_unknown ? 15 : (frame.miss > 15 ? 15 : frame.miss);
     record.capture = frame.last ? outcome : 0;
     record.source = frame.source;
@@ -756,6 +863,17 @@ class tb_model;
     counter[CNT_MISSING] += frame.miss_unknown ? 1 : frame.miss;
     if (frame.crc_ok) counter[CNT_FRAMES_OK]++;
     else counter[CNT_CRC_ERR]++;
+  endfunction
+
+  // A CUT record without a delivered frame
+  function void process_cut(tb_fevent frame);
+    tb_record record = new();
+    if (pattern_open) pattern_clean = 0;
+    invalidate_all();
+    record.seq = frame.seq;
+    record.cut = 1;
+    record.source = frame.source;
+    records.push_back(record);
   endfunction
 
   function void process_adopted(tb_fevent frame);
@@ -891,10 +1009,12 @@ class tb_model;
         if (fail_log[n].size() < LOG_DEPTH) fail_log[n].push_back(pending[n][e]);
       end
     end
-    // A provisional frame that fails its CRC was a false sync and closes nothing
-    if (frame.prov && !frame.crc_ok) invalidate_all();
+    // A provisional frame that fails its CRC was a false sync and closes nothing. A cut one
+    // is recorded as a locked frame that failed.
+    if (frame.cut) invalidate_all();
+    if (frame.prov && !frame.crc_ok && !frame.cut) invalidate_all();
     else if (frame.last) outcome = close_pattern(frame, frame.crc_ok);
-    if (!(frame.prov && !frame.crc_ok)) push_record(frame, overrun, compare_fail, outcome);
+    if (!(frame.prov && !frame.crc_ok && !frame.cut)) push_record(frame, overrun, compare_fail, outcome);
 
     for (int b = 0; b < nbeats; b++) begin
       beat_t data;

@@ -19,12 +19,14 @@ localparam bit [19:0] SRC_FRAMES_SENT = SRC_BASE + 20'h020;
 localparam bit [19:0] SRC_REFETCHES = SRC_BASE + 20'h024;
 localparam bit [19:0] SRC_CHECK_ERRORS = SRC_BASE + 20'h028;
 localparam bit [19:0] SRC_RESP_ERRORS = SRC_BASE + 20'h02C;
+localparam bit [19:0] SRC_PIN_TIMEOUT = SRC_BASE + 20'h030;
 
 localparam int SRC_BUSY = 0;
 localparam int SRC_ACTIVE = 1;
 localparam int SRC_DONE = 2;
 localparam int SRC_ERROR = 3;
 localparam int SRC_ABORTED = 4;
+localparam int SRC_PIN_CUT = 5;
 localparam int SRC_RETRY_RESET = 3;
 localparam int SRC_MAX_OUTSTANDING = 4;
 localparam int SRC_FIRST_WORDS = 3;
@@ -78,6 +80,7 @@ class tb_src_outcome;
   int refetches;
   int check_errors;
   int resp_errors;
+  bit pin_cut;
   // Counters that the test does not decide
   bit check_errors_free;
 endclass
@@ -220,8 +223,9 @@ class tb_src;
     status = 0;
     status[SRC_DONE] = expected.done;
     status[SRC_ERROR] = expected.error;
+    status[SRC_PIN_CUT] = expected.pin_cut;
     status[10:8] = 3'(expected.err_code);
-    apb.check(SRC_STATUS, status, {what, ": STATUS"}, 32'h0000_071F);
+    apb.check(SRC_STATUS, status, {what, ": STATUS"}, 32'h0000_073F);
     apb.check(SRC_FRAMES_SENT, expected.frames_sent, {what, ": FRAMES_SENT"}, 32'h0000_FFFF);
     apb.check(SRC_REFETCHES, expected.refetches, {what, ": REFETCHES"});
     if (!expected.check_errors_free)
@@ -302,8 +306,8 @@ class tb_src;
     sw_axi_req_t request = vif.axi_req;
     sw_axi_rsp_t response = vif.axi_rsp;
 
-    // Frames of a run follow the pin traffic already queued
-    if (to_model.size() > 0 && !driver.busy()) begin
+    // Frames of a run follow the pin traffic already queued, and the zero fill of a give-up
+    if (to_model.size() > 0 && !driver.busy() && !model.pin_waiting) begin
       foreach (to_model[f])
       foreach (to_model[f].beats[b]) model.push_beat(to_model[f].beats[b], to_model[f].id, b);
       to_model.delete();

@@ -109,13 +109,14 @@ class tb_src_tests extends tb_tap_tests;
     env.apb.check(SRC_REFETCHES, 0, {what, ": REFETCHES"});
     env.apb.check(SRC_CHECK_ERRORS, 0, {what, ": CHECK_ERRORS"});
     env.apb.check(SRC_RESP_ERRORS, 0, {what, ": RESP_ERRORS"});
+    env.apb.check(SRC_PIN_TIMEOUT, PIN_TIMEOUT_RESET, {what, ": PIN_TIMEOUT"});
   endtask
 
   task automatic check_access_rules();
     bit [31:0] value;
     env.apb.write(SRC_STATUS, 1, 1);
     env.apb.write(SRC_FRAMES_SENT, 1, 1);
-    env.apb.read(SRC_BASE + 20'h030, value, 1);
+    env.apb.read(SRC_BASE + 20'h034, value, 1);
     env.apb.read(SRC_BASE + 20'h012, value, 1);
 
     // START with FRAME_COUNT zero

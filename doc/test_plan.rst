@@ -178,6 +178,13 @@ Interface Specification.
      - ``src``
      - ``c_src_refetch``, ``c_src_hold``, ``c_src_check_limit``,
        ``c_src_resp_limit``, ``c_src_refused``, ``c_src_abort``
+   * - Pins given up by the in-system source (6.7, 16.5, 16.9)
+     - ``pin_model``, ``pin_cut_locked``, ``pin_cut_prov``,
+       ``pin_cut_sync``, ``pin_cut_header``, ``pin_cut_stray``,
+       ``pin_cut_max``, ``pin_cut_short``, ``pin_limit_beat``,
+       ``pin_timeout_regs`` (section 2.5)
+     - None
+     - None (section 3)
    * - Redundancy analysis (17)
      - ``mem_smoke``, ``mem_march``, ``mem_corners``, ``mem_campaign``
      - ``bira``, ``bira_late``, ``bist``
@@ -733,6 +740,119 @@ The records are the same whether the rule is applied at the boundary or not.
 again without delay, and that the held frame is dropped, but it cannot tell
 whether the design applies the rule there.
 
+2.5 Pins Given Up
+-----------------
+
+A run of the in-system source that waits for the pins gives them up after
+max(PIN_TIMEOUT, 8) cycles without a pin beat, and the framer completes or
+breaks what it holds with zero beats (Interface Specification, sections 6.7
+and 16.5). The reference model counts the wait at the pins, and from the
+give-up it drops pin beats, feeds the zero beats and makes the CUT record.
+The test arms the count once the run's first frame has been read from
+memory and while the pins still send beats back to back, because the
+source waits only from then on. Its frames reach the model after the zero
+beats.
+
+Each test runs on both builds with seed 1 and a cycle watchdog of 300,000.
+The scoreboard checks every egress frame, the cut frame included, and every
+record bit by bit against the model. Node 1 compares, with faults in its
+core, so that its fail flags show whether unload is valid after the cut.
+Each test also checks the following:
+
+* ACTIVE, polled in the source's STATUS, is low in every read that ends
+  before the give-up and rises within F + 12 cycles after it, where F is
+  the number of zero beats. A read samples STATUS between its request and
+  its answer, so the check allows the two to three cycles of a read.
+* Exactly one record carries CUT, with CRCE and RSEQ as given below.
+* The LAST frame of the broken pattern, sent by the source, reports CAP 2,
+  and the number of captures is that of the whole patterns.
+* The run ends with DONE and PIN_CUT, and no frame is adopted.
+
+In the table, the broken pattern has frames of 90, 25 and 5 packets (90, 5
+and 25 in ``pin_cut_prov``), and a captured pattern of 120 packets comes
+ahead of it. The source's run starts with the frame that follows the last
+whole pin frame and adds three whole patterns. PIN_TIMEOUT is 100 unless
+the table gives another value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ``pin_model``
+     - The reference model alone. The wait count with PIN_TIMEOUT 3 and
+       65,535, a beat in the limit cycle, and give-ups inside a locked frame,
+       after a header, inside or after a sync word, inside a provisional
+       frame whose second tracker is inside a false frame, after a stray
+       sync byte and between frames
+     - The number of zero beats, the records and their CUT and CRCE bits,
+       LOCKED after the fill, unload invalid in every node, and nothing
+       reported for a give-up between frames
+   * - ``pin_cut_locked``
+     - PIN_TIMEOUT at its reset value. The pins stop halfway through the
+       payload of the second frame.
+     - PIN_TIMEOUT reads 1,024. CUT and CRCE with the cut frame's SEQ. The
+       cut frame leaves the egress at full length.
+   * - ``pin_cut_prov``
+     - The broken pattern comes first, so its first frame is provisional. A
+       sync word and header planted in its fifth payload beat start a false
+       frame of 90 packets, which the second tracker is inside at the cut.
+       The pins stop two thirds into the payload.
+     - CUT and CRCE with the provisional frame's SEQ and MISS 15, nothing
+       adopted, and the next frame taken in LOCKED
+   * - ``pin_cut_sync``
+     - The pins stop after the first half of the second frame's sync word
+       (after the whole sync word on the 32-bit bus). The source sends that
+       frame again whole.
+     - CUT with CRCE clear and RSEQ 0. The frame sent again is taken from
+       HUNT without a missing count, and the pattern is still not captured.
+   * - ``pin_cut_header``
+     - The pins stop after the second frame's header
+     - CUT and CRCE with that frame's SEQ, and its egress frame carries zeros
+       in every payload bit that no node owns
+   * - ``pin_cut_stray``
+     - The broken pattern is sent whole, followed by one beat that holds the
+       first byte of the sync word (the whole sync word on the 32-bit bus)
+     - CUT with CRCE clear and RSEQ 0, and every pattern captured
+   * - ``pin_cut_max``
+     - As ``pin_cut_locked`` with PIN_TIMEOUT 65,535
+     - As ``pin_cut_locked``. ACTIVE, BUSY and PIN_CUT are read every 100
+       cycles of the wait.
+   * - ``pin_cut_short``
+     - As ``pin_cut_locked`` with PIN_TIMEOUT 3. After the pins stop, one
+       more beat of the frame follows six idle cycles.
+     - The late beat is taken, because the limit is 8, so the egress frame
+       holds it rather than a zero beat
+   * - ``pin_limit_beat``
+     - PIN_TIMEOUT 60. Twice, the pins stop inside the second frame and
+       send one more beat, 60 cycles after the last beat the first time and
+       61 cycles after it the second time.
+     - The first time the beat is taken and the give-up comes 60 cycles
+       after it. The second time the beat is dropped and a zero beat takes
+       its place.
+   * - ``pin_timeout_regs``
+     - PIN_TIMEOUT 40, a give-up inside a frame, then a second run of eight
+       patterns with a write of PIN_TIMEOUT while BUSY
+     - PIN_TIMEOUT reads 1,024 after reset and keeps bits 15:0 of a write.
+       STATUS reads DONE and PIN_CUT after the first run, and START clears
+       PIN_CUT. The write while BUSY gets PSLVERR and leaves the value, which
+       can be written after the run.
+
+The reference model treats a provisional frame that is cut as a frame
+tracked in LOCKED from its verdict on. Its egress frame still carries PROV,
+because the status header leaves before the verdict. The model also gives a
+header completed by zero beats a failed check whatever its bits. A zero fill
+of a sync word begun in LOCKED therefore costs lock once (LOCK_LOSS), and
+on the 32-bit bus the whole sync word with a zero header also counts in
+HDR_REJECT. A CUT record without a frame counts in neither FRAMES_OK nor
+FRAMES_CRC_ERR. The specification does not name a counter for it.
+
+The give-up of a frame that is being adopted is predicted by the model
+(one CUT record with the adopted frame's SEQ and no ADOPT record), but no
+test drives it, and ``pin_model`` does not check it.
+
 3 Cover Points
 ==============
 
@@ -853,6 +973,14 @@ table lists the points.
      - The power-up load of the repair image ends (``repair_done`` rises)
    * - ``c_bist_run_done``
      - A BIST group ends a run
+
+The three cases of the pin give-up that the test plan names for cover
+points (a cut inside a delivered frame, a cut with only part of a sync word
+held, and a pin beat in the cycle in which the wait count reaches its
+limit) have no point. They need the source's ``pins_cut`` pulse, its wait
+count or the framer's state at the pulse. New points may use only the ports
+of ``sw_psn``, where none of them is seen. The tests of
+section 2.5 reach each case and check its outcome at the egress instead.
 
 4 Coverage Measurement
 ======================

@@ -81,6 +81,7 @@ class tb_scoreboard;
     if (frame.source >= 0) egress_status[frame.source] = status;
     if (status[16]) record_history.push_back(status);
     if (status[31:29] != 0) log.error($sformatf("%s: status RSVD 0x%h", name, status[31:29]));
+    if (!status[16] && status[28]) log.error($sformatf("%s: CUT set without a record", name));
     if (status[27] != expect_item.prov)
       log.error($sformatf("%s: PROV %0b, expected %0b", name, status[27], expect_item.prov));
     if (status[7:0] != expect_item.seq)

@@ -842,12 +842,11 @@ the table gives another value.
 
 The reference model treats a provisional frame that is cut as a frame
 tracked in LOCKED from its verdict on. Its egress frame still carries PROV,
-because the status header leaves before the verdict. The model also gives a
-header completed by zero beats a failed check whatever its bits. A zero fill
-of a sync word begun in LOCKED therefore costs lock once (LOCK_LOSS), and
-on the 32-bit bus the whole sync word with a zero header also counts in
-HDR_REJECT. A CUT record without a frame counts in neither FRAMES_OK nor
-FRAMES_CRC_ERR. The specification does not name a counter for it.
+because the status header leaves before the verdict. A header completed by
+zero beats fails its check whatever its bits, so a zero fill of a sync word
+begun in LOCKED costs lock once (LOCK_LOSS), and on the 32-bit bus the whole
+sync word with a zero header also counts in HDR_REJECT. A CUT record without
+a frame counts in no global counter and raises no interrupt.
 
 The give-up of a frame that is being adopted is predicted by the model
 (one CUT record with the adopted frame's SEQ and no ADOPT record), but no

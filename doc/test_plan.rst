@@ -757,15 +757,16 @@ Each test runs on both builds with seed 1 and a cycle watchdog of 300,000.
 The scoreboard checks every egress frame, the cut frame included, and every
 record bit by bit against the model. Node 1 compares, with faults in its
 core, so that its fail flags show whether unload is valid after the cut.
-Each test also checks the following:
+Each test but ``pin_model`` also checks the following:
 
 * ACTIVE, polled in the source's STATUS, is low in every read that ends
   before the give-up and rises within F + 12 cycles after it, where F is
   the number of zero beats. A read samples STATUS between its request and
   its answer, so the check allows the two to three cycles of a read.
 * Exactly one record carries CUT, with CRCE and RSEQ as given below.
-* The LAST frame of the broken pattern, sent by the source, reports CAP 2,
-  and the number of captures is that of the whole patterns.
+* The LAST frame of the broken pattern, sent by the source, reports CAP 2
+  (there is no broken pattern in ``pin_cut_stray``), and the number of
+  captures is that of the whole patterns.
 * The run ends with DONE and PIN_CUT, and no frame is adopted.
 
 In the table, the broken pattern has frames of 90, 25 and 5 packets (90, 5

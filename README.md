@@ -372,3 +372,11 @@ check, or a weakness found by a probe or by reasoning.
     eight-entry head buffer cost the large-build egress 224 cells and
     0.073 ns of setup slack over its former two FIFO banks, while the
     sequencer lost 461 cells (`make synth-unit`, unit runs).
+37. The pin give-up tests (`pin_*`) read ACTIVE by polling the source's
+    STATUS, so the bound of F + 12 cycles after the give-up is checked to
+    within the two to three cycles of an APB read. Where PIN_TIMEOUT is
+    below 8, a beat six cycles into the wait shows that the limit is 8 and
+    not the register value. No test gives up the pins while a frame is being
+    adopted, although the reference model predicts that case, and the
+    give-up cases have no cover point, because the source's wait count and
+    the framer's state at the pulse are not seen at the ports.

@@ -109,6 +109,16 @@ typedef enum int {
   CNT_NUM
 } counter_e;
 
+// What the framer held at the last give-up of the pins
+typedef enum int {
+  HELD_NOTHING,
+  HELD_FRAME,
+  HELD_PROV,
+  HELD_PROV_TRACKED,
+  HELD_ADOPTING,
+  HELD_SYNC
+} pin_held_e;
+
 // Source of the zero beats that complete what the framer holds when the pins are given up
 localparam int FILL_SOURCE = -3;
 localparam int PIN_TIMEOUT_RESET = 1024;
@@ -174,6 +184,7 @@ class tb_model;
   bit pins_off;
   longint cut_cycle = -1;
   int cut_fill;
+  pin_held_e cut_held;
   int cuts;
 
   // Pattern tracker
@@ -723,6 +734,10 @@ class tb_model;
   function int cut_pins(longint cycle);
     int fed = 0;
     cuts++;
+    cut_held = (mode == FR_FRAME) ? (in_adopt ? HELD_ADOPTING : HELD_FRAME) :
+        holds_pin_state() ? HELD_SYNC : HELD_NOTHING;
+    if (cut_held == HELD_FRAME && current.prov)
+      cut_held = (second_active && second_mode == FR_FRAME) ? HELD_PROV_TRACKED : HELD_PROV;
     if (mode == FR_FRAME && !in_adopt) begin
       current.cut = 1;
       second_active = 0;
@@ -739,9 +754,8 @@ class tb_model;
       events.push_back(note);
     end
     if (debug)
-      $display("[%0t] PINS given up at cycle %0d, %s", $time, cycle,
-               (mode == FR_FRAME) ? current.describe() : (holds_pin_state() ? "sync word held" :
-                                                                                "no pin state"));
+      $display("[%0t] PINS given up at cycle %0d, %s: %s", $time, cycle, cut_held.name(),
+               (mode == FR_FRAME) ? current.describe() : "");
     while (holds_pin_state()) begin
       push_beat('0, FILL_SOURCE, -1, cycle + 1 + fed);
       fed++;

@@ -7,6 +7,7 @@ typedef enum int {
   PIN_CUT_HEADER,
   PIN_CUT_SYNC,
   PIN_CUT_PROV,
+  PIN_CUT_ADOPT,
   PIN_CUT_STRAY
 } pin_cut_e;
 
@@ -31,6 +32,7 @@ class tb_pin_tests extends tb_held_tests;
       "pin_cut_sync": pin_cut(PIN_CUT_SYNC, 100);
       "pin_cut_header": pin_cut(PIN_CUT_HEADER, 100);
       "pin_cut_stray": pin_cut(PIN_CUT_STRAY, 100);
+      "pin_cut_adopt": pin_cut(PIN_CUT_ADOPT, 100);
       "pin_cut_max": pin_cut(PIN_CUT_LOCKED, 65535);
       "pin_cut_short": pin_cut_short();
       "pin_limit_beat": pin_limit_beat();
@@ -173,6 +175,12 @@ class tb_pin_tests extends tb_held_tests;
              what, env.model.cut_cycle, env.model.cut_fill, last_low, seen, bound);
   endtask
 
+  function void expect_held(pin_held_e held, string what);
+    if (env.model.cut_held != held)
+      log.error($sformatf("%s: the framer held %s at the give-up, the stimulus aims at %s", what,
+                          env.model.cut_held.name(), held.name()));
+  endfunction
+
   // Records seen with CUT set
   function int cut_records(output bit [31:0] status);
     int hits = 0;
@@ -214,6 +222,7 @@ class tb_pin_tests extends tb_held_tests;
     int start_id;
     bit [7:0] cut_seq;
     bit crc_error;
+    pin_held_e held;
     string what = $sformatf("pin_cut %s", place.name());
     pin_setup();
     if (timeout >= 0) write_pin_timeout(timeout);
@@ -238,6 +247,27 @@ class tb_pin_tests extends tb_held_tests;
         for (int i = 1; i < 3; i++) run_frames.push_back(broken[i]);
         cut_seq = broken[0].seq;
         crc_error = 1;
+      end
+      // A hit sync word and a false frame that ends inside the next frame, which is adopted
+      PIN_CUT_ADOPT: begin
+        int count = -1;
+        int position;
+        int false_end = broken[0].beats.size() + 2 * FIELD_BEATS + 10;
+        for (position = 12; position < 40; position++) begin
+          int length = false_end + 1 - 2 * FIELD_BEATS - position;
+          for (int c = 1; c <= 4095 && count < 0; c++)
+            if (3 * FIELD_BEATS + (c * pin_bank.packet_width + W - 1) / W == length) count = c;
+          if (count >= 0) break;
+        end
+        if (count < 0) log.error({what, ": no COUNT ends the false frame in place"});
+        else plant(broken[0], position, make_header(0, 0, 0, broken[0].seq, count));
+        env.stream.add_frame(broken[0]);
+        env.stream.burst(sync_bit(broken[0].id) + 4, 9, rng);
+        stop = 2 * FIELD_BEATS + 30;
+        add_partial(broken[1], stop);
+        run_frames.push_back(broken[2]);
+        cut_seq = broken[1].seq;
+        crc_error = 0;
       end
       PIN_CUT_STRAY: begin
         // Pins end with the first byte of a sync word after a whole pattern
@@ -273,8 +303,13 @@ class tb_pin_tests extends tb_held_tests;
     for (int p = 0; p < 3; p++) add_single(0, run_frames);
     patterns += 3;
     cut_run(start_id, run_frames, 'h9000, what);
-    if (place == PIN_CUT_PROV && env.model.events.size() > 0 && !env.model.events[0].prov)
-      log.error({what, ": the broken frame was not provisional in the model"});
+    case (place)
+      PIN_CUT_LOCKED, PIN_CUT_HEADER: held = HELD_FRAME;
+      PIN_CUT_PROV: held = HELD_PROV_TRACKED;
+      PIN_CUT_ADOPT: held = HELD_ADOPTING;
+      default: held = HELD_SYNC;
+    endcase
+    expect_held(held, what);
     finish_traffic();
     expect_cut_record(crc_error, cut_seq, what);
     if (place != PIN_CUT_STRAY) expect_suppressed(broken[2], what);
@@ -306,6 +341,7 @@ class tb_pin_tests extends tb_held_tests;
     run_frames.push_back(broken[2]);
     for (int p = 0; p < 3; p++) add_single(0, run_frames);
     cut_run(broken[0].id, run_frames, 'hA000, what);
+    expect_held(HELD_FRAME, what);
     if (env.model.cut_fill != broken[1].beats.size() - stop - 1)
       log.error($sformatf("%s: the model filled %0d beats", what, env.model.cut_fill));
     finish_traffic();
@@ -341,6 +377,7 @@ class tb_pin_tests extends tb_held_tests;
       patterns += 3;
       env.board.record_history.delete();
       cut_run(broken[0].id, run_frames, 'hB000 + 'h800 * round, what);
+      expect_held(HELD_FRAME, what);
 
       // In the limit cycle the beat is taken and the wait starts again, a cycle later it is not
       fill = broken[1].beats.size() - stop - (round == 0 ? 1 : 0);
@@ -382,6 +419,7 @@ class tb_pin_tests extends tb_held_tests;
     run_frames.push_back(broken[2]);
     add_single(0, run_frames);
     cut_run(broken[0].id, run_frames, 'hC000, {what, " give-up"});
+    expect_held(HELD_FRAME, what);
     env.apb.check(SRC_STATUS, 32'h24, {what, ": STATUS after the give-up"}, 32'h3F);
 
     // START clears PIN_CUT, and PIN_TIMEOUT is refused while BUSY

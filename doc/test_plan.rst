@@ -180,7 +180,8 @@ Interface Specification.
        ``c_src_resp_limit``, ``c_src_refused``, ``c_src_abort``
    * - Pins given up by the in-system source (6.7, 16.5, 16.9)
      - ``pin_model``, ``pin_cut_locked``, ``pin_cut_prov``,
-       ``pin_cut_sync``, ``pin_cut_header``, ``pin_cut_stray``,
+       ``pin_cut_adopt``, ``pin_cut_sync``, ``pin_cut_header``,
+       ``pin_cut_stray``,
        ``pin_cut_max``, ``pin_cut_short``, ``pin_limit_beat``,
        ``pin_timeout_regs`` (section 2.5)
      - None
@@ -768,6 +769,9 @@ Each test but ``pin_model`` also checks the following:
   (there is no broken pattern in ``pin_cut_stray``), and the number of
   captures is that of the whole patterns.
 * The run ends with DONE and PIN_CUT, and no frame is adopted.
+* The model's framer held, at the give-up, the state that the stimulus aims
+  at (a locked or provisional frame, a provisional frame with the second
+  tracker inside a frame, a frame being adopted, or a sync word or header).
 
 In the table, the broken pattern has frames of 90, 25 and 5 packets (90, 5
 and 25 in ``pin_cut_prov``), and a captured pattern of 120 packets comes
@@ -803,6 +807,13 @@ the table gives another value.
        The pins stop two thirds into the payload.
      - CUT and CRCE with the provisional frame's SEQ and MISS 15, nothing
        adopted, and the next frame taken in LOCKED
+   * - ``pin_cut_adopt``
+     - The sync word of the first frame is hit, and a header planted in its
+       payload starts a false frame that ends ten beats after the second
+       frame's header, so the second frame is adopted. The pins stop 30
+       beats into the second frame.
+     - CUT with CRCE clear and the adopted frame's SEQ, no ADOPT record, and
+       the third frame taken from HUNT with MISS 2
    * - ``pin_cut_sync``
      - The pins stop after the first half of the second frame's sync word
        (after the whole sync word on the 32-bit bus). The source sends that
@@ -849,9 +860,8 @@ begun in LOCKED costs lock once (LOCK_LOSS), and on the 32-bit bus the whole
 sync word with a zero header also counts in HDR_REJECT. A CUT record without
 a frame counts in no global counter and raises no interrupt.
 
-The give-up of a frame that is being adopted is predicted by the model
-(one CUT record with the adopted frame's SEQ and no ADOPT record), but no
-test drives it, and ``pin_model`` does not check it.
+``pin_model`` does not cover the give-up of a frame that is being adopted.
+Only ``pin_cut_adopt`` drives that case.
 
 3 Cover Points
 ==============

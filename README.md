@@ -376,7 +376,7 @@ check, or a weakness found by a probe or by reasoning.
     STATUS, so the bound of F + 12 cycles after the give-up is checked to
     within the two to three cycles of an APB read. Where PIN_TIMEOUT is
     below 8, a beat six cycles into the wait shows that the limit is 8 and
-    not the register value. No test gives up the pins while a frame is being
-    adopted, although the reference model predicts that case, and the
-    give-up cases have no cover point, because the source's wait count and
-    the framer's state at the pulse are not seen at the ports.
+    not the register value. The give-up cases have no cover point, because
+    the source's wait count and the framer's state at the pulse are not seen
+    at the ports. Each test instead checks that the reference model's framer
+    held the state that its stimulus aims at.

@@ -790,8 +790,8 @@ the table gives another value.
      - The reference model alone. The wait count with PIN_TIMEOUT 3 and
        65,535, a beat in the limit cycle, and give-ups inside a locked frame,
        after a header, inside or after a sync word, inside a provisional
-       frame whose second tracker is inside a false frame, after a stray
-       sync byte and between frames
+       frame whose second tracker is inside a false frame, inside a frame
+       being adopted, after a stray sync byte and between frames
      - The number of zero beats, the records and their CUT and CRCE bits,
        LOCKED after the fill, unload invalid in every node, and nothing
        reported for a give-up between frames
@@ -860,8 +860,6 @@ begun in LOCKED costs lock once (LOCK_LOSS), and on the 32-bit bus the whole
 sync word with a zero header also counts in HDR_REJECT. A CUT record without
 a frame counts in no global counter and raises no interrupt.
 
-``pin_model`` does not cover the give-up of a frame that is being adopted.
-Only ``pin_cut_adopt`` drives that case.
 
 3 Cover Points
 ==============

@@ -511,7 +511,7 @@ class tb_pin_tests extends tb_held_tests;
     for (int n = 0; n < NODES; n++)
       for (int c = 0; c < CHAINS; c++)
         gen.set_chain_length(n, c, (n < 3 && c < sample_chains[n]) ? 30 - c % 4 : 0);
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < 3; p++) begin
       tb_pattern item = gen.make(0, bank);
       int counts[$] = '{10, 20};
       gen.split(item, counts, frames);
@@ -597,8 +597,35 @@ class tb_pin_tests extends tb_held_tests;
     if (model.counter[CNT_CAPTURES] != 1) log.error("pin_model stray byte: the pattern was lost");
     model = fresh_model(bank, gen);
     feed_beats(model, frames[2], frames[2].beats.size());
-    if (model.cut_pins(1000) != 0 || model.events.size() != 1)
+    if (model.cut_pins(1000) != 0 || model.events.size() != 1 || model.cut_held != HELD_NOTHING)
       log.error("pin_model: a give-up between frames reported something");
+
+    // A frame being adopted behind a false frame planted in a frame whose sync word is hit
+    begin
+      int count = -1;
+      int position;
+      for (position = 2; position < 10; position++) begin
+        int length = frames[4].beats.size() + 4 - position;
+        for (int c = 1; c <= 4095 && count < 0; c++)
+          if (3 * FIELD_BEATS + (c * bank.packet_width + W - 1) / W == length) count = c;
+        if (count >= 0) break;
+      end
+      if (count < 0) log.error("pin_model adopted: no COUNT ends the false frame in place");
+      else plant(frames[4], position, make_header(0, 0, 0, frames[4].seq, count));
+    end
+    frames[4].beats[0][1] ^= 1'b1;
+    model = fresh_model(bank, gen);
+    feed_beats(model, frames[3], frames[3].beats.size());
+    feed_beats(model, frames[4], frames[4].beats.size());
+    stop = 2 * FIELD_BEATS + 8;
+    feed_beats(model, frames[5], stop);
+    model.cut_fill = model.cut_pins(1000);
+    settle(model);
+    if (model.cut_held != HELD_ADOPTING)
+      log.error($sformatf("pin_model adopted: held %s", model.cut_held.name()));
+    expect_model(model, frames[5].beats.size() - stop, 2, 0, frames[5].seq, 0, "adopted");
+    if (model.counter[CNT_ADOPTED] != 0 || model.counter[CNT_FRAMES_OK] != 1)
+      log.error("pin_model adopted: the cut frame was counted");
     $display("MODEL: pin give-up checks done");
   endtask
 endclass

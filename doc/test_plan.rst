@@ -860,7 +860,6 @@ begun in LOCKED costs lock once (LOCK_LOSS), and on the 32-bit bus the whole
 sync word with a zero header also counts in HDR_REJECT. A CUT record without
 a frame counts in no global counter and raises no interrupt.
 
-
 3 Cover Points
 ==============
 

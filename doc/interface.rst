@@ -2881,8 +2881,8 @@ header at word i has TYPE 1, MARKER 0xA5, reserved bits zero and a COUNT of
 
 The second pass reuses the words of the first pass that came from copy B,
 and takes copy A's word from the first pass where copy B's is
-uncorrectable. A word is therefore read twice in a load only at a torn
-header, where the scan goes back to a word that the passes have read.
+uncorrectable. A word is therefore read twice in a load only after a torn
+header, where the scan goes back to words that the passes have read.
 
 A torn header is left by a programming run that was cut while it burned
 copy A's header word. The run had written its data words to both copies and
@@ -2915,11 +2915,13 @@ they can be checked at the ports alone:
   only as part of an insertion whose data words match the CRC field of the
   header that gave their COUNT.
 - Every read is at a fuse address below ``fuse_bits / 64``. No word is read
-  twice except at a torn header, where the word at which the scan goes on
-  is read again in each copy that the header position reads. A load of an
-  image without torn headers reads at most ``fuse_bits / 64`` words (64 in
-  the large build, 16 in the small build), and each torn header adds at most
-  two reads.
+  twice except after a torn header. There the scan goes back to the word at
+  which it goes on, and the words from that word to the last word of the
+  passes can each be read once more in each copy, as the scan reaches them
+  again. A load of an image without torn headers reads at most
+  ``fuse_bits / 64`` words (64 in the large build, 16 in the small build),
+  and each torn header adds at most two reads for every word from the word
+  at which the scan goes on to the last word of its passes.
 - Take an image of complete insertions in which each header word has at most
   four bit errors in each copy, and each data word at most two in each copy
   and at most one in one of them. The load then either applies every record

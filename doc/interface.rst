@@ -3139,7 +3139,9 @@ and a refused start completes with PSLVERR. The registers are listed below.
      - RO
      - Bits 63:32 of the raw word
 
-The counters saturate at 255. They clear when a load or a run starts. LOAD,
+The counters saturate at 255. They clear when a load or a run starts. ERRORS
+and the words read of LOAD_INFO count reads, so a word that a load reads
+again after a torn header (section 19.2) is counted at each read. LOAD,
 PROGRAM and a raw read all set BUSY, and BUSY is set from reset until the
 power-up load ends. Every field that an operation changes, in STATUS and the
 other read-only registers, is final in the cycle in which BUSY clears, so the

@@ -112,6 +112,7 @@ module sw_fuse_load #(
   logic                       buf_fresh;
   logic   [         HALF-1:0] used_b;
   logic                       odd_seen;
+  logic   [      INDEX_W-1:0] resume_offset;
 
   logic                       valid_a;
   logic                       valid_b;
@@ -211,7 +212,10 @@ module sw_fuse_load #(
     buf_wr_data <= value;
     if (!retry) begin
       if (from_b) used_b[BUF_ADDR_W'(word_count)] <= 1'b1;
-      if (!skip_word(value)) odd_seen <= 1'b1;
+      if (!skip_word(value) && !odd_seen) begin
+        odd_seen      <= 1'b1;
+        resume_offset <= word_count;
+      end
     end
     word_count <= word_count + 1'b1;
     if (word_count + 1'b1 == word_total) move(L_CRC_WAIT);
@@ -248,6 +252,7 @@ module sw_fuse_load #(
       buf_fresh       <= 1'b0;
       used_b          <= '0;
       odd_seen        <= 1'b0;
+      resume_offset   <= '0;
       valid_a         <= 1'b0;
       valid_b         <= 1'b0;
       blank_b         <= 1'b0;
@@ -377,7 +382,8 @@ module sw_fuse_load #(
 
         // The shorter valid header is tried first, with copy A preferred,
         // and the other one second, with copy B preferred. Trying the
-        // shorter one first keeps the scan from reading any word twice.
+        // shorter one first keeps a header position from reading any word
+        // twice.
         L_DECIDE: begin
           retry       <= 1'b0;
           word_count  <= '0;
@@ -444,9 +450,12 @@ module sw_fuse_load #(
             crc_expected <= second_crc;
             crc          <= CRC_INIT;
             start_word('0, 1'b1);
-          end else if (blank_b && !odd_seen) begin
-            // Header in copy A only and no header among the words passed
-            next_header(scan_index + word_count + 1'b1);
+          end else if (blank_b) begin
+            // A torn copy A header can carry a miscorrected COUNT that
+            // reaches into a later insertion, so the scan goes back to the
+            // first word of the first pass that is not skippable and reads
+            // it again as a header position.
+            next_header(scan_index + (odd_seen ? resume_offset : word_count) + 1'b1);
           end else begin
             move(L_FAIL);
           end
@@ -478,18 +487,96 @@ module sw_fuse_load #(
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic [FUSE_ADDR_W:0] reads_issued;
+  logic                   read_taken;
+  logic                   read_copy_b;
+  logic [ BUF_ADDR_W-1:0] read_index;
+  logic                   torn_exit;
+  logic [           31:0] reads_issued;
+  logic [           31:0] reads_allowed;
+  logic [ FUSE_WORDS-1:0] read_seen;
+  logic                   position_open;
+  logic [ BUF_ADDR_W-1:0] position_last;
+  logic                   resume_seen;
+  logic [ BUF_ADDR_W-1:0] resume_word;
+  logic                   torn_back;
+  logic [ BUF_ADDR_W-1:0] torn_target;
 
+  assign read_taken  = req_read && req_ready;
+  assign read_copy_b = req_addr[FUSE_ADDR_W-1];
+  assign read_index  = req_addr[BUF_ADDR_W-1:0];
+  assign torn_exit   = state == L_CHECK && retry && blank_b &&
+      (crc ^ 32'hFFFF_FFFF) != crc_expected;
+
+  // Read history of one load
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reads_issued <= '0;
-    else if (state == L_START) reads_issued <= '0;
-    else if (req_read && req_ready) reads_issued <= reads_issued + 1'b1;
+    if (!rst_n) begin
+      reads_issued  <= '0;
+      reads_allowed <= FUSE_WORDS;
+      read_seen     <= '0;
+      position_open <= 1'b0;
+      position_last <= '0;
+      resume_seen   <= 1'b0;
+      resume_word   <= '0;
+      torn_back     <= 1'b0;
+      torn_target   <= '0;
+    end else if (state == L_START) begin
+      reads_issued  <= '0;
+      reads_allowed <= FUSE_WORDS;
+      read_seen     <= '0;
+      position_open <= 1'b0;
+      resume_seen   <= 1'b0;
+      torn_back     <= 1'b0;
+    end else begin
+      if (state == L_DECIDE) resume_seen <= 1'b0;
+
+      // First word of the first pass that is not skippable, from the data
+      if ((state == L_DATA_PRIMARY || state == L_DATA_OTHER) && word_valid && !word_bad &&
+          !retry && !resume_seen && !skip_word(word_data)) begin
+        resume_seen <= 1'b1;
+        resume_word <= read_index;
+      end
+
+      // Words from the resume word to the end of the passes may be read
+      // once more in each copy
+      if (torn_exit && resume_seen) begin
+        torn_back     <= 1'b1;
+        torn_target   <= resume_word;
+        reads_allowed <= reads_allowed + 2 * (32'(position_last) - 32'(resume_word) + 1);
+        for (int index = 0; index < HALF; index++) begin
+          if (index >= 32'(resume_word) && index <= 32'(position_last)) begin
+            read_seen[index]        <= 1'b0;
+            read_seen[HALF + index] <= 1'b0;
+          end
+        end
+      end
+
+      if (read_taken) begin
+        reads_issued        <= reads_issued + 1;
+        read_seen[req_addr] <= 1'b1;
+        if (state == L_HEADER_A) begin
+          position_open <= 1'b1;
+          position_last <= read_index;
+          torn_back     <= 1'b0;
+        end else if (read_index > position_last) begin
+          position_last <= read_index;
+        end
+      end
+    end
   end
 
   a_read_in_array :
   assert property (@(posedge clk) disable iff (!rst_n) req_read |-> 32'(req_addr) < FUSE_WORDS);
   a_reads_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(reads_issued) <= FUSE_WORDS);
+  assert property (@(posedge clk) disable iff (!rst_n) reads_issued <= reads_allowed);
+  a_read_once :
+  assert property (@(posedge clk) disable iff (!rst_n) read_taken |-> !read_seen[req_addr]);
+  a_scan_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_taken && state == L_HEADER_A |->
+      !position_open || read_index > position_last || (torn_back && read_index == torn_target));
+  a_header_read_copy_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_taken && state == L_HEADER_A |-> !read_copy_b);
   a_request_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
       req_read && !req_ready |=> req_read && $stable(

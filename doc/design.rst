@@ -783,3 +783,15 @@ The source takes the framer input only when the framer's ``idle`` output is
 high (interface specification section 16.5). The framer raises ``idle`` from
 its input pipeline, its open frames and a check of the newest beats of its
 sync window against the start of the sync word.
+
+9 Fuse Controller
+=================
+
+The loader ``sw_fuse_load`` takes an insertion in two passes through the
+record buffer. During the first pass it keeps the offset of the first word
+that is not skippable. Where both passes miss and copy B's header word is
+blank (a torn header, interface specification section 19.2), the scan goes
+on at that word and reads it again as a header position, or after the pass
+where every word was skippable. The offset is captured with the flag of a
+non-skippable word, so a load of an image without torn headers takes no
+extra cycle or read.

@@ -3270,6 +3270,10 @@ These limits are known and not covered by the design:
   copy B's header word of the torn insertion also has bit errors, or a data
   word of the torn insertion reads as not skippable (three or more bit
   errors in a copy), the load fails as for any other damaged header.
+- A load of an image with a torn header reads up to two more words for every
+  word from the word at which the scan goes on to the last word of the torn
+  header's passes (section 19.2). Its power-up time is therefore not bounded
+  by the figures of section 19.6 and can pass the 12,000-cycle target.
 - The power-up time of a full image has been measured against the chain model
   of the unit testbench only. At the top level, the test ``mem_smoke`` checks
   the bound of section 19.6 for a blank image only.

@@ -49,7 +49,8 @@ The table lists the units and their modules.
    * - TAP and configuration network
      - ``sw_tap_cfg``, ``sw_tap_ctrl``, ``sw_tap_mailbox``, ``sw_tap_xfer``
    * - In-system source
-     - ``sw_axi_src``, ``sw_axi_rd``, ``sw_src_regs``
+     - ``sw_axi_src``, ``sw_src_fetch``, ``sw_src_out``, ``sw_axi_rd``,
+       ``sw_src_regs``
    * - BIST group and redundancy analysis
      - ``sw_bist_group``, ``sw_bist_seq``, ``sw_bist_regs``, ``sw_bira``,
        ``sw_bira_store``
@@ -738,7 +739,7 @@ reset nets have buffer trees.
 8 In-System Source
 ==================
 
-The source is built from three parts, listed in the table below.
+The source ``sw_axi_src`` connects the four parts listed in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -747,7 +748,7 @@ The source is built from three parts, listed in the table below.
      - Module
      - Function
    * - Fetch
-     - ``sw_axi_src``
+     - ``sw_src_fetch``
      - Reads each frame in a head and a body segment, checks it on arrival,
        decides pass, refetch or stop, and fills the two banks in turn
    * - Burst engine
@@ -755,9 +756,13 @@ The source is built from three parts, listed in the table below.
      - Splits a segment into INCR bursts, tracks up to four of them and
        returns the read data
    * - Reader and output
-     - ``sw_axi_src``
-     - Reads checked frames from the banks into a four-word stage and sends
-       them as beats
+     - ``sw_src_out``
+     - Holds the two banks, reads checked frames from them into a four-word
+       stage and sends them as beats
+   * - Registers
+     - ``sw_src_regs``
+     - Holds the control, status, interrupt and counter registers of the
+       source on the configuration bus
 
 The frame length takes four cycles after the header word arrives. The header
 word is registered, COUNT is multiplied by the low and the high half of P

@@ -57,8 +57,9 @@ for each build unless the table says otherwise.
      - ``sw_tap_cfg``, ``sw_tap_ctrl``, ``sw_tap_mailbox``, ``sw_tap_xfer``
    * - ``src``
      - ``tb_src``
-     - ``sw_axi_src``, ``sw_axi_rd``, ``sw_src_regs``, and ``sw_framer``
-       behind the input select for the handover tests
+     - ``sw_axi_src``, ``sw_src_fetch``, ``sw_src_out``, ``sw_axi_rd``,
+       ``sw_src_regs``, and ``sw_framer`` behind the input select for the
+       handover tests
    * - ``bira`` (large build only)
      - ``tb_bira``
      - ``sw_bira``, ``sw_bira_store``
@@ -939,7 +940,7 @@ exclusion cannot drift onto other code. The table gives the exclusions.
        ``sw_secded_dec`` and ``sw_bira``
      - Called only to compute localparams, so they run at elaboration
    * - ``default`` items of the state machines of ``sw_tap_ctrl``,
-       ``sw_tap_xfer``, ``sw_slot_sched``, ``sw_axi_src``, ``sw_bira`` and
+       ``sw_tap_xfer``, ``sw_slot_sched``, ``sw_src_fetch``, ``sw_bira`` and
        ``sw_bist_group``
      - The case has an item for every value of its state enum, and the state
        register is reset and only assigned those values. The 16 TAP states

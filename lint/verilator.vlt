@@ -85,7 +85,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/sw_bist_group.sv" -match "*'seq_busy'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_bist_group.sv" -match "*'bira_busy'"
 
 // The frame buffer reads ahead only into free stage entries.
-lint_off -rule UNUSEDSIGNAL -file "*/sw_axi_src.sv" -match "*'stage_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_src_out.sv" -match "*'stage_full'"
 
 // Every read uses ID 0, so RID is only compared by an assertion.
 lint_off -rule UNUSEDSIGNAL -file "*/sw_axi_rd.sv" -match "*'axi_rsp'[38:35]"

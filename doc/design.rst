@@ -41,7 +41,8 @@ The table lists the units and their modules.
      - ``sw_slot_sched``, ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``,
        ``sw_seq_unload``
    * - Scan node
-     - ``sw_node``, ``sw_node_cmp``, ``sw_node_regs``, ``sw_node_resp``
+     - ``sw_node``, ``sw_node_capture``, ``sw_node_cmp``, ``sw_node_regs``,
+       ``sw_node_resp``
    * - Egress
      - ``sw_egress``
    * - Registers

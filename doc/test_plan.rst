@@ -45,7 +45,8 @@ for each build unless the table says otherwise.
      - ``sw_slot_sched``, with a model of the nodes' chain length check
    * - ``node``
      - ``tb_node``
-     - ``sw_node``, ``sw_node_cmp``, ``sw_node_regs``, ``sw_node_resp``
+     - ``sw_node``, ``sw_node_capture``, ``sw_node_cmp``, ``sw_node_regs``,
+       ``sw_node_resp``
    * - ``egress``
      - ``tb_egress``
      - ``sw_egress``

@@ -66,6 +66,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'record_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'frame_full'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'replay_valid'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'out_full'"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_node.sv" -match "*'capture_window'"
 
 // The window entries' valid bits and banks exist for the checks that an
 // unload of a shifted packet finds its entry, so only assertions read them.

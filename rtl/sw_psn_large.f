@@ -23,6 +23,7 @@ rtl/sched/sw_shift_seq.sv
 rtl/node/sw_node_cmp.sv
 rtl/node/sw_node_regs.sv
 rtl/node/sw_node_resp.sv
+rtl/node/sw_node_capture.sv
 rtl/node/sw_node.sv
 rtl/egress/sw_egress.sv
 rtl/regs/sw_regs.sv

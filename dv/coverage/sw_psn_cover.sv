@@ -34,10 +34,10 @@ module sw_psn_cover #(
   logic [   GROUPS-1:0] bist_done;
 
   for (genvar n = 0; n < NODES; n++) begin : g_cover_node
-    assign timeout_request[n] = g_node[n].u_node.handshake_timeout &&
-        g_node[n].u_node.req_capture;
-    assign timeout_release[n] = g_node[n].u_node.handshake_timeout &&
-        !g_node[n].u_node.req_capture;
+    assign timeout_request[n] = g_node[n].u_node.u_capture.handshake_timeout &&
+        g_node[n].u_node.u_capture.req_capture;
+    assign timeout_release[n] = g_node[n].u_node.u_capture.handshake_timeout &&
+        !g_node[n].u_node.u_capture.req_capture;
     assign log_full[n] = g_node[n].u_node.log_full;
     assign len_refused[n] = g_node[n].u_node.u_regs.len_refused;
     assign clear_with_commit[n] = g_node[n].u_node.u_cmp.clear &&

@@ -17,7 +17,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top sw_slot_bits sw_pkg.sv sw_build_pkg_formal.sv sw_ram_1r1w.sv sw_node_cmp.sv sw_node_regs.sv sw_node_resp.sv sw_node.sv sw_slot_bits.sv
+read_slang -D FORMAL -D SYNTHESIS --top sw_slot_bits sw_pkg.sv sw_build_pkg_formal.sv sw_ram_1r1w.sv sw_node_cmp.sv sw_node_regs.sv sw_node_resp.sv sw_node_capture.sv sw_node.sv sw_slot_bits.sv
 prep -top sw_slot_bits
 
 [files]
@@ -28,5 +28,6 @@ prep -top sw_slot_bits
 ../../rtl/node/sw_node_cmp.sv
 ../../rtl/node/sw_node_regs.sv
 ../../rtl/node/sw_node_resp.sv
+../../rtl/node/sw_node_capture.sv
 ../../rtl/node/sw_node.sv
 sw_slot_bits.sv

@@ -5,4 +5,5 @@ rtl/common/sw_ram_1r1w.sv
 rtl/node/sw_node_cmp.sv
 rtl/node/sw_node_regs.sv
 rtl/node/sw_node_resp.sv
+rtl/node/sw_node_capture.sv
 rtl/node/sw_node.sv

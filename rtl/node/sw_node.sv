@@ -50,8 +50,6 @@ module sw_node #(
   localparam int unsigned ENTRY_W = $clog2(SW_WINDOW);
   localparam int unsigned LEN_W = SW_CHAINLEN_W;
   localparam int unsigned PAT_W = SW_PATLEN_W;
-  localparam int unsigned TIMEOUT = CFG.ack_timeout;
-  localparam int unsigned WAIT_W = $clog2(TIMEOUT + 1);
   localparam int unsigned LOG_DEPTH = 32;
   localparam int unsigned LOG_ADDR_W = $clog2(LOG_DEPTH);
   localparam int unsigned LOG_COUNT_W = LOG_ADDR_W + 1;
@@ -59,13 +57,6 @@ module sw_node #(
   localparam int unsigned FAIL_COUNT_W = 8;
 
   typedef logic signed [POS_W-1:0] pos_t;
-
-  typedef enum logic [1:0] {
-    CAPTURE_IDLE,
-    CAPTURE_ARM,
-    CAPTURE_REQUEST,
-    CAPTURE_RELEASE
-  } capture_state_e;
 
   // Left rotate: lane l of the result is bit (l - amount) mod LANES
   function automatic logic [LANES-1:0] rotate(input logic [LANES-1:0] value,
@@ -490,86 +481,31 @@ module sw_node #(
   // Capture handshake
   // --------------------------------------------------------------------------
 
-  capture_state_e              capture_state;
-  logic           [WAIT_W-1:0] capture_wait;
-  logic                        busy;
-  logic                        timeout;
-  logic                        timeout_sticky;
-  logic                        handshake_done;
-  logic                        handshake_timeout;
+  logic busy;
+  logic timeout;
+  logic timeout_sticky;
+  logic capture_window;
 
-  assign handshake_timeout = ((capture_state == CAPTURE_REQUEST) && !core_rsp.capture_ack ||
-                              (capture_state == CAPTURE_RELEASE) && core_rsp.capture_ack) &&
-      (capture_wait == WAIT_W'(TIMEOUT));
-  assign handshake_done = (capture_state == CAPTURE_RELEASE) && !core_rsp.capture_ack;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      capture_state <= CAPTURE_IDLE;
-      capture_wait  <= '0;
-      busy          <= 1'b0;
-      timeout       <= 1'b0;
-      req_capture   <= 1'b0;
-    end else begin
-      if (cmd.capture) timeout <= 1'b0;
-      case (capture_state)
-        CAPTURE_IDLE: begin
-          if (cmd.capture && enabled) begin
-            capture_state <= CAPTURE_ARM;
-            busy          <= 1'b1;
-          end
-        end
-        CAPTURE_ARM: begin
-          if (s2_capture) begin
-            capture_state <= CAPTURE_REQUEST;
-            capture_wait  <= '0;
-            req_capture   <= 1'b1;
-          end
-        end
-        CAPTURE_REQUEST: begin
-          if (core_rsp.capture_ack) begin
-            capture_state <= CAPTURE_RELEASE;
-            capture_wait  <= '0;
-            req_capture   <= 1'b0;
-          end else if (handshake_timeout) begin
-            capture_state <= CAPTURE_IDLE;
-            busy          <= 1'b0;
-            timeout       <= 1'b1;
-            req_capture   <= 1'b0;
-          end else begin
-            capture_wait <= capture_wait + 1'b1;
-          end
-        end
-        default: begin
-          if (handshake_done) begin
-            capture_state <= CAPTURE_IDLE;
-            busy          <= 1'b0;
-          end else if (handshake_timeout) begin
-            capture_state <= CAPTURE_IDLE;
-            busy          <= 1'b0;
-            timeout       <= 1'b1;
-          end else begin
-            capture_wait <= capture_wait + 1'b1;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) timeout_sticky <= 1'b0;
-    else if (handshake_timeout) timeout_sticky <= 1'b1;
-    else if (clear_timeout) timeout_sticky <= 1'b0;
-  end
-
-  // Invalidate and a capture in a disabled node act in command order at
-  // stage 3; a handshake always ends later, inside the capture window.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) unload_valid <= 1'b0;
-    else if (s3_invalidate || (s3_capture && !s3_enabled)) unload_valid <= 1'b0;
-    else if (handshake_timeout) unload_valid <= 1'b0;
-    else if (handshake_done) unload_valid <= 1'b1;
-  end
+  sw_node_capture #(
+      .CFG(CFG)
+  ) u_capture (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .capture       (cmd.capture),
+      .enabled       (enabled),
+      .s2_capture    (s2_capture),
+      .s3_invalidate (s3_invalidate),
+      .s3_capture    (s3_capture),
+      .s3_enabled    (s3_enabled),
+      .capture_ack   (core_rsp.capture_ack),
+      .clear_timeout (clear_timeout),
+      .req_capture   (req_capture),
+      .busy          (busy),
+      .timeout       (timeout),
+      .timeout_sticky(timeout_sticky),
+      .unload_valid  (unload_valid),
+      .window        (capture_window)
+  );
 
   always_comb begin
     stat          = '0;
@@ -626,17 +562,14 @@ module sw_node #(
       core_req.shift |-> !core_rsp.capture_ack || timeout);
   a_no_shift_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      core_req.shift |-> capture_state inside {CAPTURE_IDLE, CAPTURE_ARM});
+      core_req.shift |-> !capture_window);
   a_capture_after_last_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd.capture && enabled |-> index_next == map_patlen[frame_bank]);
-  a_capture_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd.capture |-> capture_state == CAPTURE_IDLE);
   // Unload-only commands continue through the window
   a_no_shift_part_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      capture_state inside {CAPTURE_REQUEST, CAPTURE_RELEASE} |->
+      capture_window |->
       !cmd.frame && cmd.nbeats == 2'd0 && !cmd.verdict && !cmd.invalidate && !cmd.capture);
   a_end_needs_beats :
   assert property (@(posedge clk) disable iff (!rst_n) cmd.ends |-> cmd.nbeats != 2'd0);
@@ -644,14 +577,6 @@ module sw_node #(
   assert property (@(posedge clk) disable iff (!rst_n) cmd.nbeats != 2'd3);
   a_carry_needs_end :
   assert property (@(posedge clk) disable iff (!rst_n) cmd.has_next |-> cmd.ends);
-  a_req_held_until_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
-      core_req.capture_req
-  ) |-> $past(
-      core_rsp.capture_ack
-  ) || timeout);
-  a_req_covered_by_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) core_req.capture_req |-> stat.busy);
   a_one_shift_per_command :
   assert property (@(posedge clk) disable iff (!rst_n) core_req.shift |-> s2_shift);
   a_quiet_scan_in :

@@ -2869,20 +2869,23 @@ header at word i has TYPE 1, MARKER 0xA5, reserved bits zero and a COUNT of
    where copy A's is uncorrectable. The second pass uses the other valid
    header, or the same one where only one is valid, and takes each word from
    copy B, or from copy A where copy B's is uncorrectable. The load fails
-   where both copies of a word are uncorrectable.
+   where both copies of a word are uncorrectable. A pass stops at the first
+   word it takes that is not skippable and misses, because no data word of
+   an intact insertion reads so.
 6. The insertion is accepted by the first pass whose CRC matches the CRC
    field of the header that the pass uses, and the scan goes on after its
    last data word.
 7. Where both passes miss and copy B's header word is blank, the header is
-   torn. The scan goes on at the first word of the first pass that is not
-   skippable, or after the words of the pass where every one of them is
-   skippable. The load fails where both passes miss and copy B's header word
-   is not blank.
+   torn. The scan goes on at the word at which the first pass stopped, or
+   after the words of the pass where every one of them is skippable. The
+   load fails where both passes miss and copy B's header word is not blank.
 
 The second pass reuses the words of the first pass that came from copy B,
 and takes copy A's word from the first pass where copy B's is
-uncorrectable. A word is therefore read twice in a load only after a torn
-header, where the scan goes back to words that the passes have read.
+uncorrectable, reading it where the first pass stopped before it. A word is
+therefore read twice in a load only after a torn header, where the scan
+goes back to the word at which the first pass stopped and reads it again in
+each copy that its header position reads.
 
 A torn header is left by a programming run that was cut while it burned
 copy A's header word. The run had written its data words to both copies and
@@ -2893,7 +2896,8 @@ header, or, after a miscorrection, as a valid header with a wrong COUNT and
 CRC. Rules 1, 2 and 4 pass over the first three. In the last case the
 passes miss, and rule 7 goes on at the first word that is not skippable,
 which is the header of the next insertion where the wrong COUNT reaches
-into it. The insertion of the torn header is not applied, and a later run
+into it. Both passes stop at that header, so the wrong COUNT costs no read
+beyond it. The insertion of the torn header is not applied, and a later run
 writes its spares again.
 
 A failed load applies no record at all. It sets ``load_done`` and
@@ -2915,13 +2919,10 @@ they can be checked at the ports alone:
   only as part of an insertion whose data words match the CRC field of the
   header that gave their COUNT.
 - Every read is at a fuse address below ``fuse_bits / 64``. No word is read
-  twice except after a torn header. There the scan goes back to the word at
-  which it goes on, and the words from that word to the last word of the
-  passes can each be read once more in each copy, as the scan reaches them
-  again. A load of an image without torn headers reads at most
-  ``fuse_bits / 64`` words (64 in the large build, 16 in the small build),
-  and each torn header adds at most two reads for every word from the word
-  at which the scan goes on to the last word of its passes.
+  twice except after a torn header, where the word at which the scan goes
+  on is read once more in each copy. A load of an image without torn
+  headers reads at most ``fuse_bits / 64`` words (64 in the large build, 16
+  in the small build), and each torn header adds at most two reads.
 - Take an image of complete insertions in which each header word has at most
   four bit errors in each copy, and each data word at most two in each copy
   and at most one in one of them. The load then either applies every record
@@ -2967,9 +2968,9 @@ run has these steps:
 The first free word is one past the last word of copy A with any blown bit,
 as read by the last load, and copy A is searched alone because every word is
 written to copy A before copy B. A reset or power loss at any point of a run
-leaves either no header, a blank header in copy B, or a complete header in
-copy A. The load rules of section 19.2 then skip the insertion or apply it
-whole. A word of one copy with a single bit that failed to blow still reads
+leaves either no header, a torn header in copy A with a blank header in copy
+B, or a complete header in copy A. The load rules of section 19.2 then skip
+the insertion or apply it whole. A word of one copy with a single bit that failed to blow still reads
 back correctly and is counted in PROGRAM_INFO.
 
 19.4 Ports
@@ -3159,8 +3160,8 @@ chains ready, and the drain ``mems_per_group + 2`` cycles. A full image with
 copy A readable is 33 reads (both header words and 31 data words), and with
 copy A uncorrectable at every word 64 reads. No load of an image without
 torn headers reads more than 64 words (section 19.2), so at L = 150 the
-worst case is about
-64 x 153 + 4 x 31 + 34, or 9,950 cycles.
+worst case is about 64 x 153 + 4 x 31 + 34, or 9,950 cycles. Each torn
+header adds at most two reads, or 306 cycles.
 
 The unit testbench measures the time from the release of ``rst_n`` to
 ``load_done`` in the large build at L = 150, with the chains ready on 70% of
@@ -3270,10 +3271,9 @@ These limits are known and not covered by the design:
   copy B's header word of the torn insertion also has bit errors, or a data
   word of the torn insertion reads as not skippable (three or more bit
   errors in a copy), the load fails as for any other damaged header.
-- A load of an image with a torn header reads up to two more words for every
-  word from the word at which the scan goes on to the last word of the torn
-  header's passes (section 19.2). Its power-up time is therefore not bounded
-  by the figures of section 19.6 and can pass the 12,000-cycle target.
+- Each torn header adds two reads to the power-up time (section 19.6), so
+  an image with more than six torn headers can pass the 12,000-cycle target
+  in the large build at L = 150.
 - The power-up time of a full image has been measured against the chain model
   of the unit testbench only. At the top level, the test ``mem_smoke`` checks
   the bound of section 19.6 for a blank image only.

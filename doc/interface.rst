@@ -545,45 +545,55 @@ lock returns once HUNT_LIMIT has expired.
 ----------------------
 
 A run of the in-system source that waits for the pins gives them up after
-PIN_TIMEOUT cycles without a pin beat (section 16.5) and pulses
-``pins_cut``. From the cycle after the pulse the framer sees no pin beat.
-Instead it feeds itself zero beats, one per cycle, until it holds no pin
-state. The framer holds pin state while a frame it tracks still lacks beats,
-or while its newest beats are part of a sync word or of a header not yet
-checked (section 16.5). Every frame in progress therefore ends at its own
-length, and a partial sync word or header is broken by the zero beats. A
-frame whose last beat arrived before the pulse is not in progress. It keeps
-its own verdict and needs no zero beat, and ``idle`` rises once it has left
-the framer. The zero beats go through the framer as pin beats would, with
-these exceptions:
+PIN_TIMEOUT cycles without a pin beat inside a frame (section 16.5) and
+pulses ``pins_cut``. From the cycle after the pulse the framer sees no pin
+beat. Instead it feeds itself fill beats, one per cycle, until it holds no
+pin state. A fill beat has the value zero and is marked as fill inside the
+framer. The framer holds pin state while a frame it tracks still lacks
+beats, or while its newest beats are part of a sync word or of a header not
+yet checked (section 16.5). Every frame in progress therefore ends at its
+own length, and a partial sync word or header is broken by the fill beats.
+A frame whose last beat arrived before the pulse is not in progress. It
+keeps its own verdict and needs no fill beat, and ``idle`` rises once it has
+left the framer. The fill beats go through the framer as pin beats would,
+with these exceptions:
 
-* A delivered frame in progress at the pulse (a frame tracked in LOCKED or a
-  provisional frame) is cut. It fails its CRC whatever its beats hold, and
-  it receives one frame record with CRCE and CUT set. A provisional frame
-  that is cut is not a false sync. It is recorded as a frame tracked in
-  LOCKED that failed its CRC, no frame is adopted, and the second tracker
-  and any held frame are discarded. After the cut frame the framer is in
-  LOCKED, as after any frame that fails its CRC in LOCKED.
+* A frame tracked in LOCKED and in progress at the pulse is cut. It fails
+  its CRC whatever its beats hold and receives one frame record with CRCE
+  and CUT set. The framer stays in LOCKED, as after any frame that fails its
+  CRC in LOCKED.
+* A provisional frame in progress at the pulse is cut and treated as a
+  provisional frame that fails its CRC (section 6.4), except that it
+  receives one frame record with CRCE and CUT set, with MISS and CAP zero.
+  It leaves the reference frame unchanged, its FIRST and LAST flags are
+  ignored (section 7.1), no frame is adopted, the second tracker and any
+  held frame are discarded, and the framer hunts from the beat after the
+  cut frame. A frame that the second tracker had passed is counted as
+  missing by the next accepted frame (section 6.5).
 * When no delivered frame is in progress but the framer holds other pin
   state (beats of a sync word or of a header not yet checked, a frame being
-  adopted), one record with CUT set and CRCE clear is made at the pulse. Its
-  RSEQ is the SEQ of the frame being adopted, or zero. An adopted frame that
-  is cut receives no ADOPT record. Such a record leaves the reference frame
-  unchanged.
+  adopted), one record with CUT set and CRCE clear is made. Its RSEQ is the
+  SEQ of the frame being adopted, or zero, and its other fields are zero. An
+  adopted frame that is cut fails its CRC, so it receives no ADOPT record
+  and the framer then hunts from the beat after its last beat. Such a record
+  leaves the reference frame unchanged.
 * When the framer holds no pin state at the pulse, nothing is reported and
-  no zero beat is fed.
+  no fill beat is fed.
 
-No zero beat can start a frame, because it cannot match the sync word. A
-header that holds a zero beat fails the header check whatever its fields
+No fill beat can start a frame, because it cannot match the sync word, and
+a header that holds a fill beat fails the header check whatever its fields
 hold, so a sync word from the pins cannot start a frame either. At a
 LOCKED boundary such a header drops lock as any failing candidate does
-(section 6.3). A cut adopted frame fails its CRC, so the framer then hunts
-from the beat after its last beat. A CUT record with CRCE clear belongs to
-no frame. It is counted in none of the global counters and raises no
-interrupt. A CUT record is a transport error. It makes the open pattern
-unclean, so the pattern is not captured, and it makes unload invalid in
-every node (section 7.2). Compare results of a cut frame are discarded with
-its failed verdict (section 9.1).
+(section 6.3).
+
+A CUT record with CRCE clear belongs to no frame. It takes its place in the
+record order after every frame whose last beat arrived before the pulse, and
+it becomes final once the record before it is final (section 10.3). It is
+counted in none of the global counters and raises no interrupt. Every CUT
+record is a transport error. At its place in the record order it makes the
+open pattern unclean, so the pattern is not captured, and it makes unload
+invalid in every node (section 7.2). Compare results of a cut frame are
+discarded with its failed verdict (section 9.1).
 
 7 Patterns
 ==========
@@ -799,7 +809,7 @@ Payload bits that an enabled node owns carry its responses (stream mode) or
 its response, fail flag and zero (compare mode). Bits of packets that were
 not shifted because of an overrun carry zero in owned positions. All other
 bits, including padding, are the ingress bits unchanged (node bypass). The
-zero beats that complete a cut frame (section 6.7) are ingress beats of
+fill beats that complete a cut frame (section 6.7) are ingress beats of
 value zero.
 
 The egress sends beats in order, at most one per cycle, with
@@ -859,8 +869,8 @@ listed below.
      - Zero
    * - 28
      - CUT
-     - The pins were given up inside the record's frame, or before any frame
-       (section 6.7)
+     - The pins were given up (section 6.7). With CRCE set the record's frame
+       was cut, with CRCE clear the record belongs to no frame
    * - 27
      - PROV
      - This frame is provisional
@@ -1006,6 +1016,13 @@ resource.
      - The bit stays set
    * - TAP mailbox write and APB write to one register
      - Served one at a time, each atomic, either may land last
+   * - Source CTRL.ABORT while the framer feeds fill beats after the pins
+       were given up
+     - The run ends as section 16.6 says, and the pins stay unseen until the
+       framer holds no pin state (section 16.5)
+   * - Pin beat inside a frame in the cycle the pin wait count reaches its
+       limit
+     - The count restarts and the pins are not given up in that cycle
 
 13 Registers
 ============
@@ -1631,8 +1648,8 @@ At the top level ``hold`` is the capture window (STATUS.CAPTURE), and
 when no pin frame is in progress anywhere in the framer, that is when all of
 the following hold:
 
-* ``pkt_in_valid`` is low in that cycle, and no beat was taken from the pins
-  in the four cycles before it, so the framer's input register and header
+* the framer takes no pin beat in that cycle (``pkt_in_valid`` is low or the
+  pins are given up), and it took none in the four cycles before it, so the framer's input register and header
   check pipeline are empty,
 * no frame is open in the framer. None was delivered in LOCKED or
   provisional whose last beat has not left the framer, neither tracker is in
@@ -1648,21 +1665,29 @@ frame that keeps arriving is never cut short by the source. While
 
 A run waits for the pins while it is busy, a checked frame waits to be sent,
 ``active`` is low and ``pins_idle`` is low. The source counts the waiting
-cycles in which ``pkt_in_valid`` is low, and the count restarts at zero in
-every cycle in which ``pkt_in_valid`` is high or the run does not wait. In
-the cycle in which the count reaches the larger of PIN_TIMEOUT and 8, the
-source gives up the pins. It pulses ``pins_cut`` for one cycle and sets
-STATUS.PIN_CUT. From the cycle after the pulse until the run ends, pin beats
-are not seen by the framer, as while ``active`` is high, and the framer
-completes or breaks what it holds with zero beats (section 6.7). ``active``
-then rises as above, at most F + 12 cycles after the pulse, where F is the
-number of beats that the open frame still lacked. A pin beat in the cycle in
-which the count would reach the limit restarts the count, so the pins are
-not given up in that cycle. Once the pins are given up the run no longer
+cycles. The count restarts at zero in every cycle in which the run does not
+wait, and in every cycle in which a pin beat arrives while the framer is
+inside a frame (a frame tracked in LOCKED, a provisional or adopted frame,
+or a frame of the second tracker, from its accepted header to its CRC
+beat). Beats of a sync word or a header, and beats that form no frame, do
+not restart it, so a pin input that keeps sending beats that never make a
+frame is given up as well. In the cycle in which the count reaches the
+larger of PIN_TIMEOUT and 8, the source gives up the pins. It pulses
+``pins_cut`` for one cycle and sets STATUS.PIN_CUT. ``pins_off`` is high
+from the cycle after the pulse until the run has ended and the framer holds
+no pin state. While it is high, pin beats are not seen by the framer, as
+while ``active`` is high, and the framer completes or breaks what it holds
+with fill beats (section 6.7). ``active`` then rises as above, at most
+F + 12 cycles after the pulse, where F is the number of fill beats that the
+framer feeds. F is at most the number of beats that the open frame still
+lacked, or 96 / W when no frame was in progress. A pin beat inside a frame
+in the cycle in which the count would reach the limit restarts the count,
+so the pins are not given up in that cycle. Once the pins are given up the run no longer
 waits for them and the count stays at zero, so ``pins_cut`` pulses at most
 once in a run. Giving up the pins is a transport error, reported once in
 the egress records (section 10.3). It is not an error of the run, which
-goes on and ends with DONE as usual.
+goes on and ends with DONE as usual. Where the framer held no pin state at
+the pulse, STATUS.PIN_CUT is set and no record is made (section 6.7).
 
 16.6 Abort and errors
 ---------------------
@@ -1708,8 +1733,8 @@ The table lists the run outcomes.
 
 ``rst_n`` is also the reset of the AXI4 port, and the memory side must be
 reset with it as AXI4 requires. An assertion clears every control register of
-the source at once. ``ARVALID``, ``RREADY``, ``out_valid``, ``active`` and
-``irq`` are low while ``rst_n`` is low, so no transfer is accepted in reset and
+the source at once. ``ARVALID``, ``RREADY``, ``out_valid``, ``active``,
+``pins_cut``, ``pins_off`` and ``irq`` are low while ``rst_n`` is low, so no transfer is accepted in reset and
 no burst is left half taken on the source side. A frame being sent is cut
 short. The framer sees this as any other incomplete frame. At the top
 level ``rst_n`` reaches the source through the release synchronizer of the
@@ -1761,6 +1786,10 @@ The source takes ``CFG``, ``bank_t``, ``axi_req_t``, ``axi_rsp_t``,
      - in
      - 1
      - ``pkt_in_valid`` of the pins
+   * - ``pins_framed``
+     - in
+     - 1
+     - The framer is inside a frame (section 16.5)
    * - ``pins_cut``
      - out
      - 1
@@ -1769,7 +1798,8 @@ The source takes ``CFG``, ``bank_t``, ``axi_req_t``, ``axi_rsp_t``,
      - out
      - 1
      - The pins are not seen by the framer, from the cycle after
-       ``pins_cut`` until the run ends
+       ``pins_cut`` until the run has ended and the framer holds no pin
+       state
    * - ``active``
      - out
      - 1

@@ -21,15 +21,21 @@ package sw_tb_pkg;
 
   `include "tb_env.svh"
   `include "tb_src.svh"
-  `include "tb_tests.svh"
+  `include "tb_mem_model.svh"
+  `include "tb_knobs.svh"
+  `include "tb_test_base.svh"
+
+  // Test groups
+  `include "tb_scan_tests.svh"
   `include "tb_tap_tests.svh"
   `include "tb_src_tests.svh"
-  `include "tb_mem_model.svh"
   `include "tb_mem_tests.svh"
   `include "tb_fuse_tests.svh"
   `include "tb_guard_tests.svh"
   `include "tb_resp_tests.svh"
   `include "tb_cover_tests.svh"
   `include "tb_held_tests.svh"
+
+  `include "tb_test_registry.svh"
 
 endpackage

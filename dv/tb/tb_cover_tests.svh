@@ -2,7 +2,7 @@
 // tb_cover_tests.svh : races and framer corners at the top level
 // ============================================================================
 
-class tb_cover_tests extends tb_resp_tests;
+class tb_cover_tests extends tb_test_base;
 
   function new(tb_env env);
     super.new(env);
@@ -20,7 +20,7 @@ class tb_cover_tests extends tb_resp_tests;
       "bank_write_at_accept": bank_write_at_accept();
       "clear_with_commit": clear_with_commit();
       "record_queue_overflow": record_queue_overflow();
-      default: super.run(name);
+      default: log.error($sformatf("test %s is not a corner test", name));
     endcase
   endtask
 
@@ -28,32 +28,10 @@ class tb_cover_tests extends tb_resp_tests;
   // Common steps
   // --------------------------------------------------------------------------
 
-  // Frame outside any pattern with random payload
-  function tb_frame orphan_frame(bit index, int count);
-    tb_frame frame = new();
-    frame.id = env.gen.next_frame_id++;
-    frame.pattern_id = 0;
-    frame.seq = env.gen.next_seq++;
-    frame.bank = index;
-    frame.count = count;
-    frame.packet_width = env.shadow[index].packet_width;
-    for (int b = 0; b < count * frame.packet_width; b++) frame.payload.push_back(rng.flip());
-    frame.build();
-    return frame;
-  endfunction
-
   // Setup phase of an APB transfer at the current falling edge, with no wait before it
   task automatic transfer_now(bit write, bit [19:0] addr, bit [31:0] data, output bit error);
     bit [31:0] unused;
     env.apb.transfer(write, addr, data, unused, error, 4'hF, 1);
-  endtask
-
-  // Until the driver has sent every beat of the frame
-  task automatic wait_frame_sent(tb_frame frame);
-    while (!env.driver.last_cycle.exists(frame.id) ||
-           env.driver.last_cycle[frame.id] - env.driver.first_cycle[frame.id] + 1 <
-               frame.beats.size())
-      @(negedge env.vif.clk);
   endtask
 
   // --------------------------------------------------------------------------

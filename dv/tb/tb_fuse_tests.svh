@@ -2,7 +2,7 @@
 // tb_fuse_tests.svh : fuse controller tests at the top level
 // ============================================================================
 
-class tb_fuse_tests extends tb_mem_tests;
+class tb_fuse_tests extends tb_test_base;
 
   // --------------------------------------------------------------------------
   // Register map and limits
@@ -53,7 +53,7 @@ class tb_fuse_tests extends tb_mem_tests;
       "fuse_load_reset": fuse_load_reset();
       "fuse_header_noise": fuse_header_noise();
       "powerup": powerup();
-      default: super.run(name);
+      default: log.error($sformatf("test %s is not a fuse test", name));
     endcase
   endtask
 

@@ -2,7 +2,7 @@
 // tb_guard_tests.svh : reset, handover and guard tests at the top level
 // ============================================================================
 
-class tb_guard_tests extends tb_fuse_tests;
+class tb_guard_tests extends tb_test_base;
 
   function new(tb_env env);
     super.new(env);
@@ -22,7 +22,7 @@ class tb_guard_tests extends tb_fuse_tests;
       "src_handover": src_handover();
       "reset_rst_release": reset_rst_release();
       "reset_trst_release": reset_trst_release();
-      default: super.run(name);
+      default: log.error($sformatf("test %s is not a guard test", name));
     endcase
   endtask
 

@@ -2,7 +2,7 @@
 // tb_held_tests.svh : frames held during a provisional frame
 // ============================================================================
 
-class tb_held_tests extends tb_cover_tests;
+class tb_held_tests extends tb_test_base;
 
   function new(tb_env env);
     super.new(env);
@@ -22,7 +22,7 @@ class tb_held_tests extends tb_cover_tests;
       "held_fail_hunt": held_fail_hunt();
       "held_window": held_window();
       "held_bank_rule": held_bank_rule();
-      default: super.run(name);
+      default: log.error($sformatf("test %s is not a held frame test", name));
     endcase
   endtask
 

@@ -2,31 +2,20 @@
 // tb_mem_tests.svh : memory test and repair tests at the top level
 // ============================================================================
 
-class tb_mem_tests extends tb_src_tests;
+class tb_mem_tests extends tb_test_base;
 
   // --------------------------------------------------------------------------
   // Register map
   // --------------------------------------------------------------------------
 
-  localparam bit [19:0] BIST_BASE = 20'h40000;
-  localparam bit [19:0] FUSE_BASE = 20'h60000;
-
-  localparam bit [11:0] BIST_CTRL = 12'h000;
-  localparam bit [11:0] BIST_STATUS = 12'h004;
   localparam bit [11:0] BIST_IRQ_STATUS = 12'h008;
   localparam bit [11:0] BIST_IRQ_ENABLE = 12'h00C;
-  localparam bit [11:0] BIST_MEM_SELECT = 12'h010;
   localparam bit [11:0] BIST_REPAIR_WRITE = 12'h014;
   localparam bit [11:0] BIST_FAILS = 12'h018;
   localparam bit [11:0] BIST_INTERMITTENTS = 12'h01C;
   localparam bit [11:0] BIST_SUMMARY = 12'h020;
   localparam bit [11:0] BIST_PROGRAM = 12'h040;
-  localparam bit [11:0] BIST_RESULT = 12'h100;
   localparam bit [11:0] BIST_REPAIR = 12'h200;
-
-  localparam bit [11:0] FUSE_STATUS = 12'h004;
-  localparam bit [11:0] FUSE_ERRORS = 12'h010;
-  localparam bit [11:0] FUSE_LOAD_INFO = 12'h014;
 
   // March C- as held in PROGRAM after reset
   localparam bit [31:0] MARCH_C_MINUS[6] = '{
@@ -38,11 +27,7 @@ class tb_mem_tests extends tb_src_tests;
       32'h0000_0001
   };
 
-  localparam bit [31:0] CTRL_RESET = 32'h0000_0130;
   localparam int unsigned CODE_CLEAN = 1;
-  localparam int unsigned CODE_REPAIRED = 2;
-  localparam int unsigned POWERUP_LIMIT = 12000;
-  localparam int unsigned RUN_LIMIT = 200000;
 
   // Fault map kinds
   typedef enum int {
@@ -109,34 +94,13 @@ class tb_mem_tests extends tb_src_tests;
       "mem_soft_repair": mem_soft_repair();
       "mem_reset": mem_reset();
       "mem_campaign": mem_campaign();
-      default: super.run(name);
+      default: log.error($sformatf("test %s is not a memory test", name));
     endcase
   endtask
 
   // --------------------------------------------------------------------------
   // Common steps
   // --------------------------------------------------------------------------
-
-  function bit [19:0] bist_reg(int group, bit [11:0] offset);
-    return BIST_BASE + 20'(32'h1000 * group) + 20'(offset);
-  endfunction
-
-  function int geom_rows(int mem);
-    return int'(SW_CFG.geom_rows[mem%4]);
-  endfunction
-
-  function int geom_cols(int mem);
-    return int'(SW_CFG.geom_cols[mem%4]);
-  endfunction
-
-  function void check_ports(int faulty, sw_repair_t expected, string what);
-    for (int m = 0; m < MEMS; m++) begin
-      sw_repair_t want = (m == faulty) ? expected : '0;
-      if (env.vif.repair[m] !== want)
-        log.error($sformatf(
-                  "%s: memory %0d repair port %h, expected %h", what, m, env.vif.repair[m], want));
-    end
-  endfunction
 
   task automatic wait_repair_done(int limit, output int cycles);
     cycles = 0;
@@ -146,15 +110,6 @@ class tb_mem_tests extends tb_src_tests;
     end
     if (env.vif.repair_done !== 1'b1)
       log.error($sformatf("repair_done not high %0d cycles after reset", limit));
-  endtask
-
-  task automatic wait_group_idle(int group, int limit, output bit [31:0] status);
-    longint begun = env.cycle;
-    do
-      env.apb.read(bist_reg(group, BIST_STATUS), status);
-    while ((status[0] || !status[1]) && env.cycle - begun < limit);
-    if (status[0] || !status[1])
-      log.error($sformatf("group %0d still busy after %0d cycles", group, limit));
   endtask
 
   // --------------------------------------------------------------------------

@@ -103,7 +103,7 @@ module tb_psn;
   // --------------------------------------------------------------------------
 
   tb_env       env;
-  tb_held_tests tests;
+  tb_test_base tests;
   string       test_name;
   int          seed;
   longint      watchdog;
@@ -146,11 +146,13 @@ module tb_psn;
     env = new(bus, test_name, seed, tap_pins);
     memory.store = new(0, MEMORY_WORDS);
     env.source.store = memory.store;
-    tests = new(env);
+    // Exactly one test object is built, here. Every object built advances this
+    // thread's random state, which later randomize() and $urandom calls draw from.
+    tests = tb_test_registry::create(env, test_name);
     env.board.debug = $test$plusargs("DEBUG");
     env.model.debug = env.board.debug;
     #100 tap_pins.trst_n = 1'b1;
-    tests.run(test_name);
+    if (tests != null) tests.run(test_name);
     finish_test();
   end
 

@@ -2,12 +2,7 @@
 // tb_resp_tests.svh : response path tests at the top level
 // ============================================================================
 
-class tb_resp_tests extends tb_guard_tests;
-
-  // Capture window budget T_W, owed as idle beats after a LAST frame when P < 3W/2
-  localparam int CAPTURE_BUDGET = 40;
-
-  tb_frame sent[int];
+class tb_resp_tests extends tb_test_base;
 
   function new(tb_env env);
     super.new(env);
@@ -28,22 +23,13 @@ class tb_resp_tests extends tb_guard_tests;
       "resp_join_pmax": join_between_patterns(SW_CFG.packet_max);
       "resp_short_frames_stall": short_frames_stall();
       "resp_record_queue_full": record_queue_full();
-      default: super.run(name);
+      default: log.error($sformatf("test %s is not a response path test", name));
     endcase
   endtask
 
   // --------------------------------------------------------------------------
   // Common steps
   // --------------------------------------------------------------------------
-
-  // Every enabled core acknowledges at A_MAX in both handshake phases
-  function void slowest_ack(tb_bank bank);
-    for (int n = 0; n < NODES; n++)
-    if (bank.enable[n]) begin
-      env.cores.mode[n] = ACK_FIXED;
-      env.cores.fixed_latency[n] = ACK_MAX;
-    end
-  endfunction
 
   // Fewest packets that give a frame of at least 256 beats
   function int long_count(int packet_width);
@@ -91,30 +77,10 @@ class tb_resp_tests extends tb_guard_tests;
     write_lengths(all);
   endtask
 
-  function void queue_pattern(bit index, int counts[$], int idle_after, ref tb_frame frames[$]);
-    pattern(index, counts, 0, idle_after, frames);
-    foreach (frames[i]) sent[frames[i].id] = frames[i];
-  endfunction
-
   function void expect_captured(tb_frame frames[$], string what);
     foreach (frames[i])
     if (frames[i].last && !env.model.captures_of_pattern.exists(frames[i].pattern_id))
       log.error($sformatf("%s: pattern of frame SEQ %0d was not captured", what, frames[i].seq));
-  endfunction
-
-  // Every delivered frame left the egress once, and no beat was left over
-  function void expect_all_sent(string what);
-    int delivered = 0;
-    foreach (env.model.events[i]) if (!env.model.events[i].adopt) delivered++;
-    if (env.board.frames_checked != delivered)
-      log.error($sformatf(
-                "%s: %0d egress frames for %0d delivered frames",
-                what,
-                env.board.frames_checked,
-                delivered
-                ));
-    if (env.monitor.beats.size() != 0)
-      log.error($sformatf("%s: %0d egress beats left over", what, env.monitor.beats.size()));
   endfunction
 
   function int overrun_records();
@@ -418,22 +384,6 @@ class tb_resp_tests extends tb_guard_tests;
   // --------------------------------------------------------------------------
   // 6 Records at a full egress record queue
   // --------------------------------------------------------------------------
-
-  // Records in status headers seen at pkt_out, one in a partly received frame included
-  function int records_sent();
-    int total = env.board.matched.size() + env.board.observed_records.size();
-    if (env.monitor.beats.size() >= 2 * FIELD_BEATS) begin
-      bit [31:0] status = env.board.take_field(env.monitor.beats, FIELD_BEATS);
-      if (status[16]) total++;
-    end
-    return total;
-  endfunction
-
-  // Frames whose CRC beat has been driven and whose record has not been sent. This bounds
-  // the final records waiting in the egress from above, as no false frame is sent here.
-  function int records_waiting();
-    return env.model.events.size() - records_sent();
-  endfunction
 
   // Long patterns at P = W without idle beats leave a stimulus backlog of several capture
   // windows, and empty frames queue behind it, each sent only while the bound allows it.

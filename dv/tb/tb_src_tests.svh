@@ -2,13 +2,11 @@
 // tb_src_tests.svh : in-system source tests at the top level
 // ============================================================================
 
-class tb_src_tests extends tb_tap_tests;
-  tb_src source;
-  bit    stream_modes[$] = '{0, 0, 0};
+class tb_src_tests extends tb_test_base;
+  bit stream_modes[$] = '{0, 0, 0};
 
   function new(tb_env env);
     super.new(env);
-    source = env.source;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -24,7 +22,7 @@ class tb_src_tests extends tb_tap_tests;
       "src_reset": src_reset();
       "src_mode_switch": src_mode_switch();
       "src_hold": src_hold();
-      default: super.run(name);
+      default: log.error($sformatf("test %s is not a source test", name));
     endcase
   endtask
 
@@ -32,68 +30,10 @@ class tb_src_tests extends tb_tap_tests;
   // Common steps
   // --------------------------------------------------------------------------
 
-  function void add_pattern(bit index, int counts[$], ref tb_frame all[$]);
-    tb_frame frames[$];
-    tb_pattern item = env.gen.make(index, env.shadow[index]);
-    env.gen.split(item, counts, frames);
-    foreach (frames[i]) all.push_back(frames[i]);
-  endfunction
-
-  function void add_single(bit index, ref tb_frame all[$]);
-    int counts[$];
-    counts.push_back(env.shadow[index].pattern_length);
-    add_pattern(index, counts, all);
-  endfunction
-
   function void add_random(bit index, int max_count, ref tb_frame all[$]);
     int counts[$];
     env.gen.random_counts(env.shadow[index].pattern_length, max_count, counts);
     add_pattern(index, counts, all);
-  endfunction
-
-  function tb_src_outcome clean_outcome();
-    tb_src_outcome outcome = new();
-    outcome.frames_sent = source.slots.size();
-    return outcome;
-  endfunction
-
-  // Outcome of a run stopped by slot index
-  function tb_src_outcome stopped_outcome(int index, int code);
-    tb_src_outcome outcome = new();
-    outcome.done = 0;
-    outcome.error = 1;
-    outcome.err_code = code;
-    outcome.err_addr = source.slots[index].byte_address();
-    outcome.frames_sent = index;
-    for (int s = index + 1; s < source.slots.size(); s++) source.slots[s].expect_unread();
-    return outcome;
-  endfunction
-
-  // Runs the placed frames, of which the first `delivered` reach the framer
-  task automatic src_run(tb_src_outcome expected, string what, int retry_limit = -1,
-                         int delivered = -1);
-    bit [31:0] status;
-    tb_frame frames[$];
-    int count = (delivered < 0) ? source.slots.size() : delivered;
-    for (int i = 0; i < count; i++) frames.push_back(source.slots[i].frame);
-    source.deliver(frames);
-    source.configure(source.slots[0].start, source.slots.size(), retry_limit);
-    source.start();
-    source.wait_end(status);
-    finish_run(expected, what);
-  endtask
-
-  task automatic finish_run(tb_src_outcome expected, string what);
-    source.check_outcome(expected, what);
-    source.check_reads(what);
-    source.check_irq(1, what);
-    source.check_memory(what);
-    env.drain();
-  endtask
-
-  // Frames not sent by a stopped run are sent again by the next one, so SEQ stays in step
-  function void rewind(int index);
-    env.gen.next_seq = source.slots[index].frame.seq;
   endfunction
 
   task automatic check_src_reset(string what);
@@ -130,18 +70,6 @@ class tb_src_tests extends tb_tap_tests;
     env.apb.write(SRC_IRQ_ENABLE, 2);
     env.apb.check(SRC_IRQ_ENABLE, 2, "IRQ_ENABLE", 3);
   endtask
-
-  function void expect_clean_transport(string what);
-    if (env.model.counter[CNT_CRC_ERR] != 0 || env.model.counter[CNT_LOCK_LOSS] != 0 ||
-        env.model.counter[CNT_ADOPTED] != 0)
-      log.error($sformatf(
-                "%s: %0d CRC errors, %0d lock losses and %0d adopted frames at the framer",
-                what,
-                env.model.counter[CNT_CRC_ERR],
-                env.model.counter[CNT_LOCK_LOSS],
-                env.model.counter[CNT_ADOPTED]
-                ));
-  endfunction
 
   task automatic wait_status_bit(int index, string what, int limit = 20000);
     bit [31:0] status;

@@ -2,21 +2,13 @@
 // tb_tap_tests.svh : TAP, configuration network and reset tests
 // ============================================================================
 
-class tb_tap_tests extends tb_tests;
-  tb_tap_host tap;
+class tb_tap_tests extends tb_test_base;
   bit [31:0] idcode;
-  int unsigned sib_count;
-  localparam bit [31:0] ID_VALUE = 32'h5357_0100;
-  localparam int GLOBAL_SEGMENT = 54;
-  localparam int WINDOW_SEGMENT = 46;
-  localparam realtime CLK_PERIOD = 12.5;
   localparam int WORST_BUS_LATENCY = 64;
 
   function new(tb_env env);
     super.new(env);
-    tap = env.tap;
     idcode = (NODES == 48) ? 32'h1535_0001 : 32'h1535_1001;
-    sib_count = (NODES == 48) ? 57 : 9;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -34,7 +26,7 @@ class tb_tap_tests extends tb_tests;
       "reset_trst_only": reset_trst_only();
       "reset_rst_only": reset_rst_only();
       "reset_both": reset_both();
-      default: super.run(name);
+      default: log.error($sformatf("test %s is not a TAP test", name));
     endcase
   endtask
 
@@ -44,77 +36,6 @@ class tb_tap_tests extends tb_tests;
 
   function bit [31:0] build_value();
     return {8'(SW_CFG.num_groups), 8'(CHAINS), 8'(NODES), 8'(W)};
-  endfunction
-
-  function sw_tap_mb_cmd_t op(bit write, bit [19:0] offset, bit [31:0] data = 0);
-    sw_tap_mb_cmd_t cmd;
-    cmd.go = 1'b1;
-    cmd.write = write;
-    cmd.offset = offset;
-    cmd.data = data;
-    return cmd;
-  endfunction
-
-  function void check_tap_counters(string what);
-    if (tap.counted_errors() != 0)
-      log.error($sformatf("%s: TAP host counted %s", what, tap.describe_errors()));
-  endfunction
-
-  function int expected_length();
-    int length = sib_count;
-    foreach (tap.open[i]) if (tap.open[i]) length += (i == 0) ? GLOBAL_SEGMENT : WINDOW_SEGMENT;
-    return length;
-  endfunction
-
-  function bit [3:0] ir_expected(bit clk_reset, bit busy);
-    return {busy, clk_reset, 2'b01};
-  endfunction
-
-  // Result of a finished operation
-  function void check_result(int unsigned index, sw_tap_mb_cmd_t cmd, sw_tap_mb_status_t result,
-                             bit expect_error, string what);
-    bit [19:0] address = tap.full_address(index, cmd.offset);
-    string name = $sformatf(
-        "%s (mailbox %0d, %s 0x%05h)", what, index, cmd.write ? "write" : "read", address
-    );
-    if (result.busy) begin
-      log.error($sformatf("%s: still BUSY", name));
-      return;
-    end
-    if (result.error !== expect_error)
-      log.error($sformatf("%s: ERROR %0b, expected %0b", name, result.error, expect_error));
-    if (result.lost) log.error($sformatf("%s: LOST set", name));
-    if (result.reset) log.error($sformatf("%s: RESET set", name));
-    if (!result.spare_zero) log.error($sformatf("%s: unlisted status bits set", name));
-    if (result.crc !== readback_crc(address, result.data))
-      log.error($sformatf(
-                "%s: CRC 0x%02h, expected 0x%02h over data 0x%08h",
-                name,
-                result.crc,
-                readback_crc(
-                    address, result.data
-                ),
-                result.data
-                ));
-    if (!expect_error && cmd.write && result.data !== cmd.data)
-      log.error($sformatf("%s: result data 0x%08h, written 0x%08h", name, result.data, cmd.data));
-  endfunction
-
-  // A mailbox after a TAP reset: not busy and no result
-  function void check_cleared(sw_tap_mb_status_t status, int unsigned index, string what);
-    if (status.busy || status.error || status.lost || status.reset || status.crc != 0 ||
-        status.data != 0 || !status.spare_zero)
-      log.error($sformatf(
-                "%s: mailbox %0d not cleared (BUSY %0b ERROR %0b LOST %0b RESET %0b CRC 0x%02h data 0x%08h)",
-                what,
-                index,
-                status.busy,
-                status.error,
-                status.lost,
-                status.reset,
-                status.crc,
-                status.data
-                ));
   endfunction
 
   // A mailbox while BUSY shows only RESET
@@ -141,37 +62,10 @@ class tb_tap_tests extends tb_tests;
         a.lost == b.lost && a.spare_zero == b.spare_zero && a.data == b.data;
   endfunction
 
-  task automatic tap_access(int unsigned index, bit write, bit [19:0] offset, bit [31:0] data,
-                            bit expect_error, output sw_tap_mb_status_t result, input string what);
-    sw_tap_mb_cmd_t cmd[] = new[tap.mailboxes];
-    sw_tap_mb_status_t status[];
-    cmd[index] = op(write, offset, data);
-    tap.run_ops(cmd, status);
-    result = status[index];
-    check_result(index, cmd[index], result, expect_error, what);
-  endtask
-
   task automatic tap_write(int unsigned index, bit [19:0] offset, bit [31:0] data,
                            bit expect_error = 0);
     sw_tap_mb_status_t result;
     tap_access(index, 1, offset, data, expect_error, result, "TAP write");
-  endtask
-
-  task automatic tap_read(int unsigned index, bit [19:0] offset, output bit [31:0] data,
-                          input bit expect_error = 0);
-    sw_tap_mb_status_t result;
-    tap_access(index, 0, offset, 0, expect_error, result, "TAP read");
-    data = result.data;
-  endtask
-
-  task automatic tap_check(int unsigned index, bit [19:0] offset, bit [31:0] expected, string what,
-                           bit [31:0] mask = 32'hFFFF_FFFF);
-    bit [31:0] data;
-    tap_read(index, offset, data);
-    if ((data & mask) !== (expected & mask))
-      log.error($sformatf(
-                "%s over the TAP: read 0x%08h, expected 0x%08h", what, data & mask, expected & mask
-                ));
   endtask
 
   task automatic check_idcode(string what);
@@ -197,37 +91,6 @@ class tb_tap_tests extends tb_tests;
     if (!length_ok) log.error($sformatf("%s: data path is not one bit", what));
     if (captured[0] !== 1'b0) log.error($sformatf("%s: bypass bit captured 1", what));
   endtask
-
-  task automatic check_ir(bit [3:0] code, bit clk_reset, bit busy, string what);
-    bit [3:0] captured;
-    bit length_ok;
-    tap.ir_scan_checked(code, captured, length_ok);
-    if (!length_ok) log.error($sformatf("%s: IR path is not 4 bits", what));
-    if (captured !== ir_expected(clk_reset, busy))
-      log.error($sformatf(
-                "%s: IR captured %04b, expected %04b", what, captured, ir_expected(clk_reset, busy)
-                ));
-  endtask
-
-  // Capture of the SIB network in its present state, SIB bits and length checked
-  task automatic capture_checked(output sw_tap_mb_status_t status[], input string what);
-    bit length_ok;
-    int length = expected_length();
-    if (tap.path_length() != length)
-      log.error($sformatf(
-                "%s: host path length %0d, table gives %0d", what, tap.path_length(), length));
-    tap.capture(status, length_ok);
-    if (!length_ok) log.error($sformatf("%s: CONFIG path is not %0d bits", what, length));
-    foreach (status[i])
-      if (status[i].sib !== tap.open[i])
-        log.error($sformatf(
-                  "%s: SIB %0d captured %0b, expected %0b", what, i, status[i].sib, tap.open[i]));
-  endtask
-
-  function void open_list(int unsigned indices[$], output bit next_open[]);
-    next_open = new[tap.mailboxes];
-    foreach (indices[i]) next_open[indices[i]] = 1'b1;
-  endfunction
 
   // --------------------------------------------------------------------------
   // 1 IDCODE, BYPASS and the instruction register

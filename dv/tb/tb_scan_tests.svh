@@ -1,178 +1,16 @@
 // ============================================================================
-// tb_tests.svh : directed and random top-level tests
+// tb_scan_tests.svh : directed and random scan path tests
 // ============================================================================
 
-// ----------------------------------------------------------------------------
-// Random knobs
-// ----------------------------------------------------------------------------
-
-class tb_knobs;
-  rand int unsigned nodes;
-  rand int unsigned max_chains;
-  rand int unsigned packet_slack;
-  rand int unsigned pattern_length;
-  rand int unsigned patterns;
-  rand int unsigned max_split;
-  rand int unsigned idle_pct;
-  rand int unsigned error_pct;
-  rand int unsigned drop_pct;
-  rand int unsigned compare_pct;
-  rand int unsigned gap;
-  int node_limit;
-  int chain_limit;
-
-  constraint ranges_c {
-    nodes inside {[1 : node_limit]};
-    max_chains inside {[1 : chain_limit]};
-    packet_slack inside {[0 : 40]};
-    pattern_length inside {[12 : 90]};
-    patterns inside {[8 : 14]};
-    max_split inside {[1 : 60]};
-    idle_pct inside {[0 : 20]};
-    error_pct inside {[0 : 12]};
-    drop_pct inside {[0 : 6]};
-    compare_pct inside {[0 : 100]};
-    gap inside {[0 : 5]};
-  }
-endclass
-
-// ----------------------------------------------------------------------------
-// Tests
-// ----------------------------------------------------------------------------
-
-class tb_tests;
-  tb_env env;
-  tb_log log;
-  tb_rng rng;
-  int sample_nodes[$];
-  int sample_chains[$];
-  int flush_sources[int];
+class tb_scan_tests extends tb_test_base;
 
   function new(tb_env env);
-    this.env = env;
-    this.log = env.log;
-    this.rng = env.rng;
-    sample_nodes = '{0, 1, 2};
-    sample_chains = '{13, 7, 29};
+    super.new(env);
   endfunction
 
   // --------------------------------------------------------------------------
   // Common steps
   // --------------------------------------------------------------------------
-
-  task automatic power_up();
-    env.vif.rst_n = 0;
-    env.start();
-    env.wait_cycles(8);
-    env.release_reset();
-    env.wait_cycles(4);
-    env.enable_irqs();
-  endtask
-
-  function tb_bank make_bank(int nodes[$], int chains[$], bit compare[$], int packet_width,
-                             int pattern_length, int limit = 4095, int gap = 0);
-    tb_bank bank = new();
-    bank.pack(nodes, chains, compare, gap);
-    bank.packet_width = (packet_width > 0) ? packet_width : bank.used_bits();
-    bank.pattern_length = pattern_length;
-    bank.limit = limit;
-    return bank;
-  endfunction
-
-  // Chain lengths from the pattern length down, so padding is exercised
-  task automatic set_lengths(tb_bank bank, int longest, int spread = 0);
-    for (int n = 0; n < NODES; n++) begin
-      if (!bank.enable[n]) continue;
-      for (int c = 0; c < CHAINS; c++) begin
-        int chain_len = longest - ((spread > 0) ? (c * 13 + n * 5) % (spread + 1) : 0);
-        if (c >= bank.count[n]) chain_len = (c % 3 == 0) ? 0 : longest / 2 + 1;
-        if (chain_len < 1 && c < bank.count[n]) chain_len = 1;
-        env.set_chain(n, c, chain_len);
-      end
-    end
-  endtask
-
-  task automatic write_lengths(tb_bank bank);
-    for (int n = 0; n < NODES; n++) if (bank.enable[n]) env.write_chain_lengths(n);
-    env.model.load_chains(env.cores);
-  endtask
-
-  task automatic setup(tb_bank bank, int longest = -1, int spread = 0, bit index = 0);
-    set_lengths(bank, (longest < 0) ? bank.pattern_length : longest, spread);
-    write_lengths(bank);
-    env.program_bank(index, bank);
-  endtask
-
-  // One pattern, split into frames
-  function void pattern(bit index, int counts[$], int idle_inside_pct = 0, int idle_after = -1,
-                        output tb_frame frames[$]);
-    tb_pattern item = env.gen.make(index, env.shadow[index]);
-    frames.delete();
-    env.gen.split(item, counts, frames);
-    env.queue_frames(frames, idle_inside_pct, idle_after);
-  endfunction
-
-  function void single(bit index, int idle_after = -1);
-    tb_frame frames[$];
-    int counts[$];
-    counts.push_back(env.shadow[index].pattern_length);
-    pattern(index, counts, 0, idle_after, frames);
-  endfunction
-
-  function void random_split(bit index, int max_count, int idle_inside_pct = 0);
-    tb_frame frames[$];
-    int counts[$];
-    env.gen.random_counts(env.shadow[index].pattern_length, max_count, counts);
-    pattern(index, counts, idle_inside_pct, -1, frames);
-  endfunction
-
-  // Overwrites payload bits at a beat boundary with a sync word and a good header
-  function void plant(tb_frame frame, int payload_beat, bit [31:0] header);
-    int position = payload_beat * W;
-    if (position + 64 > frame.payload.size()) begin
-      log.error("planted header does not fit the payload");
-      return;
-    end
-    for (int i = 0; i < 32; i++) begin
-      frame.payload[position+i] = SYNC_WORD[i];
-      frame.payload[position+32+i] = header[i];
-    end
-    frame.build();
-  endfunction
-
-  function int sync_bit(int frame_id);
-    return env.stream.bit_of_frame(frame_id, 0);
-  endfunction
-
-  task automatic finish_traffic(bit index = 0);
-    env.send();
-    env.drain();
-    env.flush(index);
-    env.board.final_check(2, env.flush_sources);
-    env.check_registers();
-  endtask
-
-  function tb_record record_of(int source);
-    tb_record found = null;
-    int hits = 0;
-    foreach (env.board.matched[i])
-    if (env.board.matched[i].source == source) begin
-      found = env.board.matched[i];
-      hits++;
-    end
-    if (hits > 1) log.error($sformatf("frame %0d reported %0d times", source, hits));
-    return found;
-  endfunction
-
-  function void expect_captures(int count, string what);
-    if (env.model.counter[CNT_CAPTURES] != count)
-      log.error($sformatf(
-                "%s: %0d captures, the stimulus was built for %0d",
-                what,
-                env.model.counter[CNT_CAPTURES],
-                count
-                ));
-  endfunction
 
   // Lock distance from a lost frame to the next frame with a record, in frame lengths
   function real relock_distance(int lost, ref int recorded[int]);
@@ -216,7 +54,7 @@ class tb_tests;
       "random": random_traffic();
       "campaign": campaign();
       "efficiency": efficiency();
-      default: log.error($sformatf("unknown test %s", name));
+      default: log.error($sformatf("test %s is not a scan test", name));
     endcase
   endtask
 
@@ -401,16 +239,6 @@ class tb_tests;
       log.error("compare: the injected faults produced no fails");
   endtask
 
-  // Random fault bits in the first chains of a node
-  function void inject_faults(int node, int chains, int bits);
-    for (int i = 0; i < bits; i++) begin
-      int c = rng.range(0, chains - 1);
-      int size = env.cores.fault[node][c].size();
-      if (size == 0) continue;
-      env.cores.fault[node][c][rng.range(0, size-1)] = 1;
-    end
-  endfunction
-
   // --------------------------------------------------------------------------
   // 3 Join and leave by bank switch
   // --------------------------------------------------------------------------
@@ -575,25 +403,6 @@ class tb_tests;
   // --------------------------------------------------------------------------
   // 7 Overrun at P = W without idle beats
   // --------------------------------------------------------------------------
-
-  function tb_bank packet_w_bank(bit compare);
-    int nodes [$] = '{0, 1, 2};
-    int chains[$];
-    bit modes [$];
-    if (W == 32) begin
-      chains = compare ? '{4, 3, 3} : '{13, 7, 12};
-      modes  = compare ? '{1, 1, 1} : '{0, 0, 0};
-    end else begin
-      chains = compare ? '{1, 1, 0} : '{3, 2, 3};
-      modes  = compare ? '{1, 0, 0} : '{0, 0, 0};
-      if (compare) begin
-        nodes  = '{0, 1};
-        chains = '{2, 2};
-        modes  = '{1, 0};
-      end
-    end
-    return make_bank(nodes, chains, modes, W, 40);
-  endfunction
 
   task automatic overrun();
     tb_bank bank;
@@ -895,22 +704,6 @@ class tb_tests;
                 "review c: frame 22 record %s", record == null ? "missing" : record.describe()));
     if (record_of(all[21].id) != null) log.error("review c: frame 21 got a record");
   endtask
-
-  // Node 0 chain 0 returns ones, so packets left unshifted by an overrun are seen
-  task automatic use_marker();
-    env.cores.marker = 1;
-    env.gen.marker = 1;
-    env.board.overrun_allowed = 1;
-  endtask
-
-  function void expect_no_overrun(string what);
-    if (env.model.counter[CNT_OVERRUNS] != 0)
-      log.error($sformatf(
-                "%s: %0d frames report OVR although no idle beats are needed",
-                what,
-                env.model.counter[CNT_OVERRUNS]
-                ));
-  endfunction
 
   task automatic review_d();
     bit compare_list[$] = '{0, 0, 0};

@@ -81,6 +81,61 @@ for each build unless the table says otherwise.
      - ``tb_ram``
      - ``sw_ram_sp``, ``sw_ram_1r1w`` and the SRAM macro models
 
+1.1 Top-Level Test Classes
+--------------------------
+
+The top-level tests are tasks of test group classes. Every group extends the
+base class ``tb_test_base``, which holds the environment handles and the steps
+that more than one group uses, and a step used by one group only is kept in
+that group. The registry ``tb_test_registry`` maps each test name to its
+group, builds that group once and hands it the name. A name that no group owns
+fails the run with an error, and a group also fails a name that it does not
+own. Each class is placed in a file of its own name in ``dv/tb``.
+
+The table lists the base class and the groups.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class
+     - Content
+   * - ``tb_test_base``
+     - Environment handles, bring-up, chain lengths and banks, pattern
+       traffic, TAP mailbox access, in-system source runs, BIST and fuse
+       register access, and response path checks
+   * - ``tb_scan_tests``
+     - Model self-check, streaming, compare mode, join and leave, false sync,
+       time-outs, overrun, design review cases, bank errors, random traffic,
+       the bit-error campaign and bus efficiency
+   * - ``tb_tap_tests``
+     - IDCODE, SIB paths, configuration and readback over the TAP, TCK
+       rates, TAP and APB4 on one register, and the resets
+   * - ``tb_src_tests``
+     - In-system source fetch, refetch, errors, 4 KiB crossings, reset, mode
+       switch and hold
+   * - ``tb_mem_tests``
+     - Memory test, repair and the memory repair campaign
+   * - ``tb_fuse_tests``
+     - Fuse load, error correction, programming, merge and power-up repair
+   * - ``tb_guard_tests``
+     - Hunt limit, TRST guard, source length refetch, abort and handover,
+       and reset release at any phase
+   * - ``tb_resp_tests``
+     - Capture window, response window and record queue
+   * - ``tb_cover_tests``
+     - Races at the register port and framer corners
+   * - ``tb_held_tests``
+     - Frames held during a provisional frame
+
+A new group takes one class file, one include line in ``sw_tb_pkg`` and one
+entry with its test names in the registry. Each run builds exactly one group
+object, right after the environment and before the TAP reset is released.
+Every object built takes its seed from the random state of its thread, so an
+extra object built there would change what ``randomize()`` and ``$urandom``
+draw later in that thread (the random traffic knobs and the TAP scan
+prefixes).
+
 2 Features and Tests
 ====================
 

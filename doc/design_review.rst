@@ -348,3 +348,95 @@ frame is adopted at a provisional verdict only once earlier delay has been
 made up) bounds the line, and the framer unit runs ``framer_stress_small``
 and ``framer_stress_large`` repeat such adoptions with and without idle
 cycles.
+
+5 Pin Wait and Torn Header Review
+=================================
+
+The bound on a source run's wait for the pins (interface specification,
+sections 6.7 and 16.5) and the load rule for a torn fuse header (section
+19.2) were reviewed after their first text was written and before their RTL
+was merged, by a reviewer who had no part in them and read only the
+requirements and the specification. Each row is a case that the review
+showed against the first text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RP-1
+     - A false sync in a corrupted frame is accepted as a provisional frame
+       with a SEQ ahead of the tester's. The pins stop and it is cut. Recorded
+       as a LOCKED frame, it became the reference frame, so the source's
+       frames fell outside the SEQ window and were refused until HUNT_LIMIT
+     - Medium
+     - A cut provisional frame is treated as a provisional frame that fails
+       its CRC, except that it gets one record with CRCE and CUT and with
+       MISS and CAP zero. The reference frame is unchanged and the framer
+       hunts.
+     - ``pin_cut_prov`` on both builds
+   * - RP-2
+     - Pins that keep sending beats that never form a frame restart the
+       count at every beat, so the run waits without bound
+     - Medium
+     - Only a pin beat inside a frame restarts the count.
+     - ``pin_cut_noise`` on both builds
+   * - RP-3
+     - CTRL.ABORT while the framer feeds fill beats ended the run and let pin
+       beats meet the fill
+     - Medium
+     - ``pins_off`` stays high until the run has ended and the framer holds
+       no pin state. A row in the race table.
+     - ``pin_cut_abort`` on both builds
+   * - RP-4
+     - A CUT record without a frame, made at the pulse, could overtake the
+       record of a LAST frame still waiting for its capture outcome
+     - Medium
+     - The record takes its place after every frame whose last beat arrived
+       before the pulse, and acts on the pattern and on unload there. Its
+       other fields are zero.
+     - ``pin_cut_after_last`` on both builds
+   * - RP-5
+     - A torn header whose miscorrected COUNT reaches far past the next
+       insertion made the passes read to the end of that COUNT and the scan
+       read the same words again, 81 reads and about 12,490 cycles for one
+       torn header in the large build
+     - Medium
+     - A pass stops at its first word that is not skippable, so a torn
+       header adds at most two reads (306 cycles at the largest latency).
+     - ``fuse_torn_header`` on both builds, fuse unit testbench
+   * - RP-6
+     - ``pins_idle`` was defined on ``pkt_in_valid``, so a tester that went
+       on sending after the pins were given up kept the source from taking
+       over
+     - Low
+     - ``pins_idle`` reads the beats that the framer takes.
+     - ``pin_cut_stray`` on the small build
+   * - RP-7
+     - The text said every give-up is reported, while a give-up with no pin
+       state held makes no record, and F was undefined for a partial header
+     - Low
+     - Both stated in sections 6.7 and 16.5.
+     - ``pin_cut_short`` and ``pin_cut_header`` on both builds
+   * - RP-8
+     - "Zero beat" could be read as any beat of value zero, which would fail
+       a legal header with a zero byte on the small build
+     - Low
+     - Named fill beats, marked as fill inside the framer.
+     - Specification only
+   * - RP-9
+     - Section 19.3 still said a power loss leaves no torn header, and the
+       source's reset outputs did not list the new ports
+     - Low
+     - Both corrected.
+     - Specification only
+   * - RP-10
+     - With nested torn headers a word could be read three times, against
+       the read rule
+     - Low
+     - Fixed by RP-5, as a pass no longer reads past the next header.
+     - Fuse unit testbench

@@ -11,7 +11,7 @@ typedef enum int {
   PIN_CUT_STRAY
 } pin_cut_e;
 
-class tb_pin_tests extends tb_held_tests;
+class tb_pin_tests extends tb_test_base;
   bit pin_modes[$] = '{0, 1, 0};
   tb_bank pin_bank;
   int broken_counts[$] = '{90, 25, 5};
@@ -37,7 +37,7 @@ class tb_pin_tests extends tb_held_tests;
       "pin_cut_short": pin_cut_short();
       "pin_limit_beat": pin_limit_beat();
       "pin_timeout_regs": pin_timeout_regs();
-      default: super.run(name);
+      default: log.error($sformatf("test %s is not a pin give-up test", name));
     endcase
   endtask
 
@@ -204,7 +204,13 @@ class tb_pin_tests extends tb_held_tests;
 
   function void expect_suppressed(tb_frame last, string what);
     bit [31:0] status;
-    if (seen_records(last.seq, status) != 1 || status[26:25] != SW_CAP_SUPPRESSED)
+    int hits = 0;
+    foreach (env.board.record_history[i])
+    if (env.board.record_history[i][15:8] == last.seq && !env.board.record_history[i][28]) begin
+      status = env.board.record_history[i];
+      hits++;
+    end
+    if (hits != 1 || status[26:25] != SW_CAP_SUPPRESSED)
       log.error($sformatf("%s: the broken pattern's LAST frame has %s, expected CAP 2", what,
                           env.board.decode_record(status)));
   endfunction

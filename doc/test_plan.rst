@@ -238,7 +238,7 @@ Interface Specification.
    * - Pins given up by the in-system source (6.7, 16.5, 16.9)
      - ``pin_model``, ``pin_cut_locked``, ``pin_cut_prov``,
        ``pin_cut_adopt``, ``pin_cut_sync``, ``pin_cut_header``,
-       ``pin_cut_stray``,
+       ``pin_cut_stray``, ``pin_cut_noise``,
        ``pin_cut_max``, ``pin_cut_short``, ``pin_limit_beat``,
        ``pin_timeout_regs`` (section 2.5)
      - None
@@ -802,13 +802,15 @@ whether the design applies the rule there.
 -----------------
 
 A run of the in-system source that waits for the pins gives them up after
-max(PIN_TIMEOUT, 8) cycles without a pin beat, and the framer completes or
-breaks what it holds with zero beats (Interface Specification, sections 6.7
-and 16.5). The reference model counts the wait at the pins, and from the
-give-up it drops pin beats, feeds the zero beats and makes the CUT record.
-The test arms the count once the run's first frame has been read from
-memory and while the pins still send beats back to back, because the
-source waits only from then on. Its frames reach the model after the zero
+max(PIN_TIMEOUT, 8) cycles without a pin beat inside a frame, and the
+framer completes or breaks what it holds with fill beats of value zero
+(Interface Specification, sections 6.7 and 16.5). The reference model
+counts the wait at the pins, restarting only at beats that it takes while a
+tracker is inside a frame. From the give-up it drops pin beats, feeds the
+fill beats and makes the CUT record. The test arms the count once the run's
+first frame has been read from memory and while a pin frame is still
+arriving, because the source waits only from then on, and the count is
+zero inside a frame. The run's frames reach the model after the fill
 beats.
 
 Each test runs on both builds with seed 1 and a cycle watchdog of 300,000.
@@ -819,12 +821,13 @@ Each test but ``pin_model`` also checks the following:
 
 * ACTIVE, polled in the source's STATUS, is low in every read that ends
   before the give-up and rises within F + 12 cycles after it, where F is
-  the number of zero beats. A read samples STATUS between its request and
+  the number of fill beats. A read samples STATUS between its request and
   its answer, so the check allows the two to three cycles of a read.
-* Exactly one record carries CUT, with CRCE and RSEQ as given below.
+* Exactly one record carries CUT, with CRCE and RSEQ as given below, or
+  none where the framer held no pin state.
 * The LAST frame of the broken pattern, sent by the source, reports CAP 2
-  (there is no broken pattern in ``pin_cut_stray``), and the number of
-  captures is that of the whole patterns.
+  (there is no broken pattern in ``pin_cut_stray`` and ``pin_cut_noise``),
+  and the number of captures is that of the whole patterns.
 * The run ends with DONE and PIN_CUT, and no frame is adopted.
 * The model's framer held, at the give-up, the state that the stimulus aims
   at (a locked or provisional frame, a provisional frame with the second
@@ -849,8 +852,9 @@ the table gives another value.
        after a header, inside or after a sync word, inside a provisional
        frame whose second tracker is inside a false frame, inside a frame
        being adopted, after a stray sync byte and between frames
-     - The number of zero beats, the records and their CUT and CRCE bits,
-       LOCKED after the fill, unload invalid in every node, and nothing
+     - The number of fill beats, the records and their CUT, CRCE and MISS
+       bits, LOCKED or HUNT after the fill, the reference frame kept after a
+       cut provisional frame, unload invalid in every node, and nothing
        reported for a give-up between frames
    * - ``pin_cut_locked``
      - PIN_TIMEOUT at its reset value. The pins stop halfway through the
@@ -858,12 +862,14 @@ the table gives another value.
      - PIN_TIMEOUT reads 1,024. CUT and CRCE with the cut frame's SEQ. The
        cut frame leaves the egress at full length.
    * - ``pin_cut_prov``
-     - The broken pattern comes first, so its first frame is provisional. A
-       sync word and header planted in its fifth payload beat start a false
-       frame of 90 packets, which the second tracker is inside at the cut.
-       The pins stop two thirds into the payload.
-     - CUT and CRCE with the provisional frame's SEQ and MISS 15, nothing
-       adopted, and the next frame taken in LOCKED
+     - The broken pattern comes first, so its first frame is provisional,
+       and that frame's FIRST flag is cleared. A sync word and header
+       planted in its fifth payload beat start a false frame of 90 packets,
+       which the second tracker is inside at the cut. The pins stop two
+       thirds into the payload.
+     - CUT and CRCE with the provisional frame's SEQ and MISS 0, nothing
+       adopted, and the next frame taken from HUNT with PROV and MISS 15,
+       because no reference frame exists
    * - ``pin_cut_adopt``
      - The sync word of the first frame is hit, and a header planted in its
        payload starts a false frame that ends ten beats after the second
@@ -881,6 +887,13 @@ the table gives another value.
      - The pins stop after the second frame's header
      - CUT and CRCE with that frame's SEQ, and its egress frame carries zeros
        in every payload bit that no node owns
+   * - ``pin_cut_noise``
+     - After the first frame of the broken pattern, the pins send random
+       beats that form no frame, 300 more than PIN_TIMEOUT
+     - The pins are given up while the beats go on. No CUT record where the
+       framer holds no pin state, so the broken pattern is captured, being
+       continued by the source. Where the noise ends in part of a sync word
+       the test expects the CUT record of a sync cut instead.
    * - ``pin_cut_stray``
      - The broken pattern is sent whole, followed by one beat that holds the
        first byte of the sync word (the whole sync word on the 32-bit bus)
@@ -893,13 +906,13 @@ the table gives another value.
      - As ``pin_cut_locked`` with PIN_TIMEOUT 3. After the pins stop, one
        more beat of the frame follows six idle cycles.
      - The late beat is taken, because the limit is 8, so the egress frame
-       holds it rather than a zero beat
+       holds it rather than a fill beat
    * - ``pin_limit_beat``
      - PIN_TIMEOUT 60. Twice, the pins stop inside the second frame and
        send one more beat, 60 cycles after the last beat the first time and
        61 cycles after it the second time.
      - The first time the beat is taken and the give-up comes 60 cycles
-       after it. The second time the beat is dropped and a zero beat takes
+       after it. The second time the beat is dropped and a fill beat takes
        its place.
    * - ``pin_timeout_regs``
      - PIN_TIMEOUT 40, a give-up inside a frame, then a second run of eight
@@ -909,12 +922,14 @@ the table gives another value.
        PIN_CUT. The write while BUSY gets PSLVERR and leaves the value, which
        can be written after the run.
 
-The reference model treats a provisional frame that is cut as a frame
-tracked in LOCKED from its verdict on. Its egress frame still carries PROV,
-because the status header leaves before the verdict. A header completed by
-zero beats fails its check whatever its bits, so a zero fill of a sync word
+The reference model hunts from the beat after a cut provisional frame and
+keeps the reference frame, as after a false sync, and the frame's egress
+frame carries PROV. It opens and closes patterns for a provisional frame at
+its start, as for any provisional frame, so ``pin_cut_prov`` clears the cut
+frame's FIRST flag rather than depend on that reading. A header completed
+by fill beats fails its check whatever its bits, so a fill of a sync word
 begun in LOCKED costs lock once (LOCK_LOSS), and on the 32-bit bus the whole
-sync word with a zero header also counts in HDR_REJECT. A CUT record without
+sync word with a fill header also counts in HDR_REJECT. A CUT record without
 a frame counts in no global counter and raises no interrupt.
 
 3 Cover Points

@@ -350,10 +350,12 @@ class tb_env;
   // Called at every falling clock edge
   function void step();
     int prior;
+    int taken;
     cycle++;
     cores.step();
     monitor.step();
     prior = driver.sent.size();
+    taken = model.in_beats.size();
     driver.step();
     if (driver.sent.size() > prior) begin
       tb_sent_t item = driver.sent.pop_back();
@@ -365,7 +367,7 @@ class tb_env;
     end
 
     // The give-up needs every driven beat in the model, so it is armed only with no lag
-    void'(model.pin_step(vif.pkt_in_valid === 1'b1, driver.cycle));
+    void'(model.pin_step(model.in_beats.size() > taken && model.beat_framed, driver.cycle));
     source.step();
     if (started) board.match();
   endfunction

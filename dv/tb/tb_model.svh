@@ -119,7 +119,7 @@ typedef enum int {
   HELD_SYNC
 } pin_held_e;
 
-// Source of the zero beats that complete what the framer holds when the pins are given up
+// Source of the fill beats that complete what the framer holds when the pins are given up
 localparam int FILL_SOURCE = -3;
 localparam int PIN_TIMEOUT_RESET = 1024;
 localparam int PIN_LIMIT_MIN = 8;
@@ -184,6 +184,8 @@ class tb_model;
   bit pins_off;
   longint cut_cycle = -1;
   int cut_fill;
+  // The last beat pushed came while a tracker was inside a frame
+  bit beat_framed;
   pin_held_e cut_held;
   int cuts;
 
@@ -446,7 +448,7 @@ class tb_model;
     bit waived;
     frame = null;
     if (field(start) != SYNC_WORD) return 0;
-    // A header completed by zero fill is broken, whatever its bits
+    // A header that holds a fill beat is broken, whatever its bits
     for (int j = FIELD_BEATS; j < 2 * FIELD_BEATS; j++)
       if (in_source[start+j] == FILL_SOURCE) return 0;
     header = field(start + FIELD_BEATS);
@@ -607,7 +609,15 @@ class tb_model;
     current.crc_ok = good;
     events.push_back(current);
     delivered_end = current.stop;
-    if (current.prov && !good && !current.cut) begin
+
+    // A cut provisional frame fails as a false sync, adopts nothing and keeps the reference
+    if (current.prov && current.cut) begin
+      second_active = 0;
+      mode = FR_HUNT;
+      hunt_pos = current.stop;
+      return;
+    end
+    if (current.prov && !good) begin
       if (second_active && second_mode == FR_FRAME && second_frame.stop - 1 > beat) begin
         tb_fevent adopted = second_frame;
         adopted_miss(adopted, beat);
@@ -655,6 +665,7 @@ class tb_model;
     int beat = in_beats.size();
     tb_fevent frame;
     if (cycle < 0) cycle = (in_cycle.size() > 0) ? in_cycle[$] : 0;
+    beat_framed = in_frame();
     in_beats.push_back(data);
     in_source.push_back(source);
     in_index.push_back(index);
@@ -686,6 +697,11 @@ class tb_model;
     return mode != FR_HUNT;
   endfunction
 
+  // From a header's acceptance to its frame's CRC beat, in either tracker
+  function bit in_frame();
+    return mode == FR_FRAME || (second_active && second_mode == FR_FRAME);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Pins given up by the in-system source
   // --------------------------------------------------------------------------
@@ -694,10 +710,11 @@ class tb_model;
     return (pin_timeout > PIN_LIMIT_MIN) ? pin_timeout : PIN_LIMIT_MIN;
   endfunction
 
-  // One cycle of the source's wait, with pkt_in_valid of that cycle. Returns 1 on the give-up.
-  function bit pin_step(bit beat, longint cycle);
+  // One cycle of the source's wait. Only a pin beat taken inside a frame restarts the count.
+  // Returns 1 on the give-up.
+  function bit pin_step(bit framed_beat, longint cycle);
     if (!pin_waiting || pins_off) return 0;
-    if (beat) begin
+    if (framed_beat) begin
       pin_count = 0;
       return 0;
     end
@@ -730,7 +747,7 @@ class tb_model;
     return mode == FR_FRAME || sync_in_progress();
   endfunction
 
-  // The framer feeds itself zero beats until it holds no pin state. Returns their number.
+  // The framer feeds itself fill beats until it holds no pin state. Returns their number.
   function int cut_pins(longint cycle);
     int fed = 0;
     cuts++;
@@ -1024,11 +1041,24 @@ class tb_model;
       end
     end
     // A provisional frame that fails its CRC was a false sync and closes nothing. A cut one
-    // is recorded as a locked frame that failed.
+    // still gets a record, with MISS and CAP zero.
     if (frame.cut) invalidate_all();
-    if (frame.prov && !frame.crc_ok && !frame.cut) invalidate_all();
-    else if (frame.last) outcome = close_pattern(frame, frame.crc_ok);
-    if (!(frame.prov && !frame.crc_ok && !frame.cut)) push_record(frame, overrun, compare_fail, outcome);
+    if (frame.prov && !frame.crc_ok) begin
+      invalidate_all();
+      if (frame.cut) begin
+        tb_record record = new();
+        record.seq = frame.seq;
+        record.crc_error = 1;
+        record.cut = 1;
+        record.overrun = overrun;
+        record.source = frame.source;
+        records.push_back(record);
+        counter[CNT_CRC_ERR]++;
+      end
+    end else begin
+      if (frame.last) outcome = close_pattern(frame, frame.crc_ok);
+      push_record(frame, overrun, compare_fail, outcome);
+    end
 
     for (int b = 0; b < nbeats; b++) begin
       beat_t data;

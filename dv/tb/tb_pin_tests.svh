@@ -8,7 +8,8 @@ typedef enum int {
   PIN_CUT_SYNC,
   PIN_CUT_PROV,
   PIN_CUT_ADOPT,
-  PIN_CUT_STRAY
+  PIN_CUT_STRAY,
+  PIN_CUT_NOISE
 } pin_cut_e;
 
 class tb_pin_tests extends tb_test_base;
@@ -33,6 +34,7 @@ class tb_pin_tests extends tb_test_base;
       "pin_cut_header": pin_cut(PIN_CUT_HEADER, 100);
       "pin_cut_stray": pin_cut(PIN_CUT_STRAY, 100);
       "pin_cut_adopt": pin_cut(PIN_CUT_ADOPT, 100);
+      "pin_cut_noise": pin_cut(PIN_CUT_NOISE, 100);
       "pin_cut_max": pin_cut(PIN_CUT_LOCKED, 65535);
       "pin_cut_short": pin_cut_short();
       "pin_limit_beat": pin_limit_beat();
@@ -118,8 +120,8 @@ class tb_pin_tests extends tb_test_base;
     while (source.beats - read_before < source.slots[0].words && env.cycle - begun < 2000)
       @(negedge env.vif.clk);
     env.wait_cycles(16);
-    if (!env.driver.busy() || env.vif.pkt_in_valid !== 1'b1)
-      log.error({what, ": the pins stopped before the run's first frame was checked"});
+    if (!env.driver.busy() || env.vif.pkt_in_valid !== 1'b1 || !env.model.in_frame())
+      log.error({what, ": the pins left the frame before the run's first frame was checked"});
     env.model.pin_waiting = 1;
     env.model.pin_count = 0;
     watch_start(what);
@@ -171,7 +173,7 @@ class tb_pin_tests extends tb_test_base;
     if (seen < 0) log.error($sformatf("%s: ACTIVE never rose", what));
     else if (last_low > bound)
       log.error($sformatf("%s: ACTIVE still low at cycle %0d, bound %0d", what, last_low, bound));
-    $display("PIN: %s: given up at cycle %0d, %0d zero beats, ACTIVE seen low at %0d, high by %0d, bound %0d",
+    $display("PIN: %s: given up at cycle %0d, %0d fill beats, ACTIVE seen low at %0d, high by %0d, bound %0d",
              what, env.model.cut_cycle, env.model.cut_fill, last_low, seen, bound);
   endtask
 
@@ -245,8 +247,10 @@ class tb_pin_tests extends tb_test_base;
     start_id = broken[0].id;
 
     case (place)
-      // One false frame inside the provisional frame, tracked by the second tracker at the cut
+      // One false frame inside the provisional frame, tracked by the second tracker at the cut.
+      // The provisional frame is not FIRST, so no pattern depends on its ignored flags.
       PIN_CUT_PROV: begin
+        broken[0].first = 0;
         plant(broken[0], 4, make_header(0, 0, 0, broken[0].seq + 7, 90));
         stop = 2 * FIELD_BEATS + 2 * broken[0].payload_beats() / 3;
         add_partial(broken[0], stop);
@@ -274,6 +278,14 @@ class tb_pin_tests extends tb_test_base;
         run_frames.push_back(broken[2]);
         cut_seq = broken[1].seq;
         crc_error = 0;
+      end
+      // Beats that form no frame do not hold off the give-up
+      PIN_CUT_NOISE: begin
+        env.stream.add_frame(broken[0]);
+        for (int b = 0; b < env.model.pin_limit() + 300; b++)
+          add_late_beat(beat_t'({rng.next(), rng.next()}), 0, -1, b);
+        for (int i = 1; i < 3; i++) run_frames.push_back(broken[i]);
+        patterns++;
       end
       PIN_CUT_STRAY: begin
         // Pins end with the first byte of a sync word after a whole pattern
@@ -315,10 +327,18 @@ class tb_pin_tests extends tb_test_base;
       PIN_CUT_ADOPT: held = HELD_ADOPTING;
       default: held = HELD_SYNC;
     endcase
+    // Noise that happens to end in part of a sync word breaks the pattern as a sync cut does
+    if (place == PIN_CUT_NOISE) begin
+      if (env.model.cut_held == HELD_NOTHING) held = HELD_NOTHING;
+      else patterns--;
+    end
     expect_held(held, what);
     finish_traffic();
-    expect_cut_record(crc_error, cut_seq, what);
-    if (place != PIN_CUT_STRAY) expect_suppressed(broken[2], what);
+    if (held == HELD_NOTHING) begin
+      bit [31:0] status;
+      if (cut_records(status) != 0) log.error({what, ": a CUT record with no pin state held"});
+    end else expect_cut_record(crc_error, cut_seq, what);
+    if (place != PIN_CUT_STRAY && place != PIN_CUT_NOISE) expect_suppressed(broken[2], what);
     expect_captures(patterns, what);
     if (env.model.counter[CNT_ADOPTED] != 0)
       log.error($sformatf("%s: %0d frames adopted", what, env.model.counter[CNT_ADOPTED]));
@@ -484,7 +504,7 @@ class tb_pin_tests extends tb_test_base;
                              bit locked, string what);
     tb_record last;
     if (model.cut_fill != fill)
-      log.error($sformatf("pin_model %s: %0d zero beats, expected %0d", what, model.cut_fill, fill));
+      log.error($sformatf("pin_model %s: %0d fill beats, expected %0d", what, model.cut_fill, fill));
     if (model.records.size() != records) begin
       log.error($sformatf("pin_model %s: %0d records, expected %0d", what, model.records.size(),
                           records));
@@ -586,9 +606,10 @@ class tb_pin_tests extends tb_test_base;
       log.error("pin_model provisional: the second tracker is not inside a frame");
     model.cut_fill = model.cut_pins(1000);
     settle(model);
-    expect_model(model, 2, 1, 1, frames[0].seq, 1, "provisional");
-    if (model.records.size() == 1 && model.records[0].miss != 15)
-      log.error("pin_model provisional: MISS is not unknown");
+    expect_model(model, 2, 1, 1, frames[0].seq, 0, "provisional");
+    if (model.records.size() == 1 && model.records[0].miss != 0)
+      log.error("pin_model provisional: MISS is not zero");
+    if (model.has_ref) log.error("pin_model provisional: the cut frame became the reference");
     foreach (model.events[i])
     if (model.events[i].adopt) log.error("pin_model provisional: a frame was adopted");
 

@@ -306,7 +306,7 @@ class tb_src;
     sw_axi_req_t request = vif.axi_req;
     sw_axi_rsp_t response = vif.axi_rsp;
 
-    // Frames of a run follow the pin traffic already queued, and the zero fill of a give-up
+    // Frames of a run follow the pin traffic already queued, and the fill of a give-up
     if (to_model.size() > 0 && !driver.busy() && !model.pin_waiting) begin
       foreach (to_model[f])
       foreach (to_model[f].beats[b]) model.push_beat(to_model[f].beats[b], to_model[f].id, b);

@@ -67,7 +67,8 @@ class tb_test_registry;
       end
 
       "pin_model", "pin_cut_locked", "pin_cut_prov", "pin_cut_sync", "pin_cut_header",
-      "pin_cut_stray", "pin_cut_adopt", "pin_cut_max", "pin_cut_short", "pin_limit_beat",
+      "pin_cut_stray", "pin_cut_adopt", "pin_cut_noise", "pin_cut_max", "pin_cut_short",
+      "pin_limit_beat",
       "pin_timeout_regs": begin
         tb_pin_tests group = new(env);
         return group;

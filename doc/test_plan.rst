@@ -238,7 +238,8 @@ Interface Specification.
    * - Pins given up by the in-system source (6.7, 16.5, 16.9)
      - ``pin_model``, ``pin_cut_locked``, ``pin_cut_prov``,
        ``pin_cut_adopt``, ``pin_cut_sync``, ``pin_cut_header``,
-       ``pin_cut_stray``, ``pin_cut_noise``,
+       ``pin_cut_stray``, ``pin_cut_noise``, ``pin_cut_after_last``,
+       ``pin_cut_abort``,
        ``pin_cut_max``, ``pin_cut_short``, ``pin_limit_beat``,
        ``pin_timeout_regs`` (section 2.5)
      - None
@@ -898,13 +899,31 @@ the table gives another value.
      - The broken pattern is sent whole, followed by one beat that holds the
        first byte of the sync word (the whole sync word on the 32-bit bus)
      - CUT with CRCE clear and RSEQ 0, and every pattern captured
+   * - ``pin_cut_after_last``
+     - As ``pin_cut_stray`` with PIN_TIMEOUT 16, node 0 lowering
+       ``capture_ack`` after T_TO and the other cores acknowledging at A_MAX,
+       so that the pins are given up inside the LAST frame's capture window
+     - The give-up comes 16 cycles after the LAST frame's CRC beat, and the
+       CUT record directly follows that frame's record. The pattern that the
+       LAST frame ends is captured, and unload is invalid for the next one.
+   * - ``pin_cut_abort``
+     - The pins stop three payload beats into the second frame. CTRL.ABORT
+       is written as soon as the model gives the pins up, and random pin
+       beats arrive from six cycles after the give-up until 15 cycles before
+       the fill ends. The third frame of the broken pattern and three
+       patterns follow on the pins once the fill is over.
+     - STATUS reads ABORTED and PIN_CUT, FRAMES_SENT 0. The cut frame's
+       egress holds fill beats only, so no pin beat met the fill, and the
+       pins are seen again after it.
    * - ``pin_cut_max``
      - As ``pin_cut_locked`` with PIN_TIMEOUT 65,535
      - As ``pin_cut_locked``. ACTIVE, BUSY and PIN_CUT are read every 100
        cycles of the wait.
    * - ``pin_cut_short``
-     - As ``pin_cut_locked`` with PIN_TIMEOUT 3. After the pins stop, one
-       more beat of the frame follows six idle cycles.
+     - PIN_TIMEOUT 3 and a broken pattern of 50, 65 and 5 packets. The run
+       starts inside the second frame, which the pins leave three quarters
+       into its payload. After six idle cycles one more beat of the frame
+       follows.
      - The late beat is taken, because the limit is 8, so the egress frame
        holds it rather than a fill beat
    * - ``pin_limit_beat``
@@ -926,7 +945,9 @@ The reference model hunts from the beat after a cut provisional frame and
 keeps the reference frame, as after a false sync, and the frame's egress
 frame carries PROV. It opens and closes patterns for a provisional frame at
 its start, as for any provisional frame, so ``pin_cut_prov`` clears the cut
-frame's FIRST flag rather than depend on that reading. A header completed
+frame's FIRST flag rather than depend on that reading. The model counts the
+beat that completes a header as outside the frame, and a frame whose header
+ends in the cycle of the give-up as cut. A header completed
 by fill beats fails its check whatever its bits, so a fill of a sync word
 begun in LOCKED costs lock once (LOCK_LOSS), and on the 32-bit bus the whole
 sync word with a fill header also counts in HDR_REJECT. A CUT record without

@@ -9,6 +9,7 @@ typedef enum int {
   PIN_CUT_PROV,
   PIN_CUT_ADOPT,
   PIN_CUT_STRAY,
+  PIN_CUT_AFTER_LAST,
   PIN_CUT_NOISE
 } pin_cut_e;
 
@@ -16,6 +17,7 @@ class tb_pin_tests extends tb_test_base;
   bit pin_modes[$] = '{0, 1, 0};
   tb_bank pin_bank;
   int broken_counts[$] = '{90, 25, 5};
+  int short_counts[$] = '{50, 65, 5};
 
   function new(tb_env env);
     super.new(env);
@@ -35,6 +37,8 @@ class tb_pin_tests extends tb_test_base;
       "pin_cut_stray": pin_cut(PIN_CUT_STRAY, 100);
       "pin_cut_adopt": pin_cut(PIN_CUT_ADOPT, 100);
       "pin_cut_noise": pin_cut(PIN_CUT_NOISE, 100);
+      "pin_cut_after_last": pin_cut(PIN_CUT_AFTER_LAST, 16);
+      "pin_cut_abort": pin_cut_abort();
       "pin_cut_max": pin_cut(PIN_CUT_LOCKED, 65535);
       "pin_cut_short": pin_cut_short();
       "pin_limit_beat": pin_limit_beat();
@@ -232,6 +236,12 @@ class tb_pin_tests extends tb_test_base;
     bit crc_error;
     pin_held_e held;
     string what = $sformatf("pin_cut %s", place.name());
+    // The longest capture window, with node 0 late to lower capture_ack
+    if (place == PIN_CUT_AFTER_LAST)
+      for (int n = 0; n < NODES; n++) begin
+        env.cores.mode[n] = (n == 0) ? ACK_LATE_FALL : ACK_FIXED;
+        env.cores.fixed_latency[n] = ACK_MAX;
+      end
     pin_setup();
     if (timeout >= 0) write_pin_timeout(timeout);
     else env.apb.check(SRC_PIN_TIMEOUT, PIN_TIMEOUT_RESET, {what, ": PIN_TIMEOUT"});
@@ -287,7 +297,7 @@ class tb_pin_tests extends tb_test_base;
         for (int i = 1; i < 3; i++) run_frames.push_back(broken[i]);
         patterns++;
       end
-      PIN_CUT_STRAY: begin
+      PIN_CUT_STRAY, PIN_CUT_AFTER_LAST: begin
         // Pins end with the first byte of a sync word after a whole pattern
         env.stream.pending_idle = 0;
         env.stream.add_frame(broken[0]);
@@ -338,17 +348,100 @@ class tb_pin_tests extends tb_test_base;
       bit [31:0] status;
       if (cut_records(status) != 0) log.error({what, ": a CUT record with no pin state held"});
     end else expect_cut_record(crc_error, cut_seq, what);
-    if (place != PIN_CUT_STRAY && place != PIN_CUT_NOISE) expect_suppressed(broken[2], what);
+    if (!(place inside {PIN_CUT_STRAY, PIN_CUT_AFTER_LAST, PIN_CUT_NOISE}))
+      expect_suppressed(broken[2], what);
+
+    // The give-up comes inside the LAST frame's capture window, and its record follows
+    if (place == PIN_CUT_AFTER_LAST) begin
+      int position = -1;
+      foreach (env.board.record_history[i])
+        if (env.board.record_history[i][28]) position = i;
+      if (position < 1 || env.board.record_history[position-1][15:8] != broken[2].seq)
+        log.error({what, ": the CUT record does not follow the LAST frame's record"});
+      if (env.model.cut_cycle - env.driver.last_cycle[broken[2].id] != env.model.pin_limit())
+        log.error($sformatf("%s: given up %0d cycles after the LAST frame", what,
+                            env.model.cut_cycle - env.driver.last_cycle[broken[2].id]));
+    end
     expect_captures(patterns, what);
     if (env.model.counter[CNT_ADOPTED] != 0)
       log.error($sformatf("%s: %0d frames adopted", what, env.model.counter[CNT_ADOPTED]));
   endtask
 
   // --------------------------------------------------------------------------
-  // 2 PIN_TIMEOUT below 8
+  // 2 CTRL.ABORT during the fill
   // --------------------------------------------------------------------------
 
-  // A beat after 6 silent cycles is still seen, because the limit is 8 and not 3
+  // Pin beats that arrive during the fill are not seen, those after it are
+  task automatic pin_cut_abort();
+    tb_frame run_frames[$];
+    tb_frame broken[$];
+    bit [31:0] status;
+    int stop;
+    int noise;
+    longint begun;
+    string what = "pin_cut_abort";
+    pin_setup();
+    write_pin_timeout(100);
+    lead_pattern();
+    split_pattern(broken_counts, broken);
+    env.stream.add_frame(broken[0]);
+    stop = 2 * FIELD_BEATS + 3;
+    add_partial(broken[1], stop);
+    noise = broken[1].beats.size() - stop - 20;
+    for (int b = 0; b < noise; b++)
+      add_late_beat(beat_t'({rng.next(), rng.next()}), (b == 0) ? 100 + 5 : 0, -1, b);
+    for (int p = 0; p < 3; p++) add_single(0, run_frames);
+    source.place(run_frames, 'hD000, rng);
+    source.configure(source.slots[0].start, run_frames.size());
+    env.send();
+
+    begun = env.cycle;
+    while (!env.driver.first_cycle.exists(broken[0].id) && env.cycle - begun < 100000)
+      @(negedge env.vif.clk);
+    source.start();
+    env.wait_cycles(60);
+    if (!env.driver.busy() || !env.model.in_frame())
+      log.error({what, ": the pins left the frame before the wait was armed"});
+    env.model.pin_waiting = 1;
+    env.model.pin_count = 0;
+    begun = env.cycle;
+    while (env.model.cut_cycle < 0 && env.cycle - begun < 5000) @(negedge env.vif.clk);
+    env.apb.write(SRC_CTRL, 2);
+    if (env.cycle >= env.model.cut_cycle + env.model.cut_fill)
+      log.error($sformatf("%s: ABORT at cycle %0d, after the fill", what, env.cycle));
+    source.wait_end(status);
+    env.apb.check(SRC_STATUS, 32'h30, {what, ": STATUS"}, 32'h73F);
+    env.apb.check(SRC_FRAMES_SENT, 0, {what, ": FRAMES_SENT"}, 32'hFFFF);
+    foreach (source.slots[s]) begin
+      source.slots[s].first_reads = -1;
+      source.slots[s].rest_min = 0;
+      source.slots[s].rest_max = 1;
+    end
+    source.check_reads(what);
+    source.check_memory(what);
+
+    // Pins again once the fill is over, in SEQ after the cut frame
+    while (env.driver.busy() || env.cycle < env.model.cut_cycle + env.model.cut_fill + 20)
+      @(negedge env.vif.clk);
+    env.model.pins_off = 0;
+    expect_held(HELD_FRAME, what);
+    env.gen.next_seq = broken[2].seq + 1;
+    env.stream.add_frame(broken[2]);
+    env.stream.add_idle(WINDOW_BUDGET);
+    for (int p = 0; p < 3; p++) single(0);
+    finish_traffic();
+    expect_cut_record(1, broken[1].seq, what);
+    expect_suppressed(broken[2], what);
+    expect_captures(4, what);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 3 PIN_TIMEOUT below 8
+  // --------------------------------------------------------------------------
+
+  // A beat after 6 silent cycles is still seen, because the limit is 8 and not 3. The run starts
+  // inside the broken frame, because a limit of 8 runs out between frames on the 8-bit bus,
+  // where a sync word and a header take 8 beats that do not restart the count.
   task automatic pin_cut_short();
     tb_frame run_frames[$];
     tb_frame broken[$];
@@ -358,15 +451,15 @@ class tb_pin_tests extends tb_test_base;
     write_pin_timeout(3);
     env.apb.check(SRC_PIN_TIMEOUT, 3, {what, ": PIN_TIMEOUT"});
     lead_pattern();
-    split_pattern(broken_counts, broken);
+    split_pattern(short_counts, broken);
     env.stream.add_frame(broken[0]);
-    stop = 2 * FIELD_BEATS + broken[1].payload_beats() / 2;
+    stop = 2 * FIELD_BEATS + broken[1].payload_beats() * 3 / 4;
     while (broken[1].beats[stop] == 0 && stop < broken[1].beats.size() - FIELD_BEATS - 1) stop++;
     add_partial(broken[1], stop);
     add_late_beat(broken[1].beats[stop], 6, broken[1].id, stop);
     run_frames.push_back(broken[2]);
     for (int p = 0; p < 3; p++) add_single(0, run_frames);
-    cut_run(broken[0].id, run_frames, 'hA000, what);
+    cut_run(broken[1].id, run_frames, 'hA000, what);
     expect_held(HELD_FRAME, what);
     if (env.model.cut_fill != broken[1].beats.size() - stop - 1)
       log.error($sformatf("%s: the model filled %0d beats", what, env.model.cut_fill));
@@ -377,7 +470,7 @@ class tb_pin_tests extends tb_test_base;
   endtask
 
   // --------------------------------------------------------------------------
-  // 3 A pin beat in the limit cycle, then one a cycle after it
+  // 4 A pin beat in the limit cycle, then one a cycle after it
   // --------------------------------------------------------------------------
 
   task automatic pin_limit_beat();
@@ -423,7 +516,7 @@ class tb_pin_tests extends tb_test_base;
   endtask
 
   // --------------------------------------------------------------------------
-  // 4 PIN_TIMEOUT access and PIN_CUT
+  // 5 PIN_TIMEOUT access and PIN_CUT
   // --------------------------------------------------------------------------
 
   task automatic pin_timeout_regs();
@@ -469,7 +562,7 @@ class tb_pin_tests extends tb_test_base;
   endtask
 
   // --------------------------------------------------------------------------
-  // 5 Give-up in the reference model alone
+  // 6 Give-up in the reference model alone
   // --------------------------------------------------------------------------
 
   function tb_model fresh_model(tb_bank bank, tb_gen gen);

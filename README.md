@@ -380,3 +380,12 @@ check, or a weakness found by a probe or by reasoning.
     the source's wait count and the framer's state at the pulse are not seen
     at the ports. Each test instead checks that the reference model's framer
     held the state that its stimulus aims at.
+38. On the 8-bit bus a sync word and a header take 8 beats, and only beats
+    inside a frame restart the pin wait count (interface specification,
+    section 16.5). At a limit of 8 to about 12 a run that waits therefore
+    gives up pins that send frames back to back, at the header of the next
+    frame. The reference model then cuts that frame, because it takes the
+    header in the cycle of its last beat. Whether the design reports such a
+    header as a cut frame or as a header not yet checked is not settled by
+    the specification, and no test drives the case (`pin_cut_short` starts
+    its run inside a frame to avoid it).

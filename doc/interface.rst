@@ -2912,14 +2912,14 @@ header at word i has TYPE 1, MARKER 0xA5, reserved bits zero and a COUNT of
    header, or the same one where only one is valid, and takes each word from
    copy B, or from copy A where copy B's is uncorrectable. The load fails
    where both copies of a word are uncorrectable. A pass stops at the first
-   word it takes that is not skippable and misses, because no data word of
-   an intact insertion reads so.
+   word it takes that is blank or not skippable and misses, because every
+   data word of an intact insertion is skippable and holds a record.
 6. The insertion is accepted by the first pass whose CRC matches the CRC
    field of the header that the pass uses, and the scan goes on after its
    last data word.
 7. Where both passes miss and copy B's header word is blank, the header is
    torn. The scan goes on at the word at which the first pass stopped, or
-   after the words of the pass where every one of them is skippable. The
+   after the words of the pass where it did not stop. The
    load fails where both passes miss and copy B's header word is not blank.
 
 The second pass reuses the words of the first pass that came from copy B,

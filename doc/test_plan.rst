@@ -129,6 +129,8 @@ The table lists the base class and the groups.
      - Races at the register port and framer corners
    * - ``tb_held_tests``
      - Frames held during a provisional frame
+   * - ``tb_pin_tests``
+     - Pins given up by the in-system source, and the model's give-up alone
 
 A new group takes one class file, one include line in ``sw_tb_pkg`` and one
 entry with its test names in the registry. Each run builds exactly one group

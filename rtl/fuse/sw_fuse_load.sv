@@ -105,14 +105,14 @@ module sw_fuse_load #(
   logic   [      INDEX_W-1:0] scan_index;
   logic   [      INDEX_W-1:0] word_count;
   logic   [      INDEX_W-1:0] word_total;
-  logic   [      INDEX_W-1:0] count_first;
+  logic   [      INDEX_W-1:0] first_taken;
   logic   [      INDEX_W-1:0] commit_ptr;
   logic                       read_from_b;
   logic                       retry;
   logic                       buf_fresh;
   logic   [         HALF-1:0] used_b;
-  logic                       odd_seen;
-  logic   [      INDEX_W-1:0] resume_offset;
+  logic                       pass_stopped;
+  logic                       first_stopped;
 
   logic                       valid_a;
   logic                       valid_b;
@@ -196,7 +196,7 @@ module sw_fuse_load #(
   // the buffered word where the first pass already had to read copy B.
   task automatic start_word(input logic [INDEX_W-1:0] j, input logic second_pass);
     buffer_read(BUF_ADDR_W'(commit_ptr + j));
-    if (second_pass && j < count_first && used_b[BUF_ADDR_W'(j)]) begin
+    if (second_pass && j < first_taken && used_b[BUF_ADDR_W'(j)]) begin
       move(L_DATA_REUSE);
     end else begin
       move(L_DATA_PRIMARY);
@@ -204,22 +204,27 @@ module sw_fuse_load #(
     end
   endtask
 
+  // A word that is not skippable ends the pass as a miss. It is still
+  // buffered, because the second pass may need copy A's word there.
   task automatic accept_word(input logic [DATA_W-1:0] value, input logic from_b);
-    crc_data    <= value;
-    crc_pending <= 1'b1;
     buf_wr_en   <= 1'b1;
     buf_wr_addr <= BUF_ADDR_W'(commit_ptr + word_count);
     buf_wr_data <= value;
-    if (!retry) begin
-      if (from_b) used_b[BUF_ADDR_W'(word_count)] <= 1'b1;
-      if (!skip_word(value) && !odd_seen) begin
-        odd_seen      <= 1'b1;
-        resume_offset <= word_count;
-      end
-    end
+    if (!retry && from_b) used_b[BUF_ADDR_W'(word_count)] <= 1'b1;
     word_count <= word_count + 1'b1;
-    if (word_count + 1'b1 == word_total) move(L_CRC_WAIT);
-    else start_word(word_count + 1'b1, retry);
+    if (!skip_word(value)) begin
+      pass_stopped <= 1'b1;
+      if (!retry) begin
+        first_stopped <= 1'b1;
+        first_taken   <= word_count + 1'b1;
+      end
+      move(L_CHECK);
+    end else begin
+      crc_data    <= value;
+      crc_pending <= 1'b1;
+      if (word_count + 1'b1 == word_total) move(L_CRC_WAIT);
+      else start_word(word_count + 1'b1, retry);
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -245,14 +250,14 @@ module sw_fuse_load #(
       scan_index      <= '0;
       word_count      <= '0;
       word_total      <= '0;
-      count_first     <= '0;
+      first_taken     <= '0;
       commit_ptr      <= '0;
       next_free       <= '0;
       retry           <= 1'b0;
       buf_fresh       <= 1'b0;
       used_b          <= '0;
-      odd_seen        <= 1'b0;
-      resume_offset   <= '0;
+      pass_stopped    <= 1'b0;
+      first_stopped   <= 1'b0;
       valid_a         <= 1'b0;
       valid_b         <= 1'b0;
       blank_b         <= 1'b0;
@@ -385,12 +390,12 @@ module sw_fuse_load #(
         // shorter one first keeps a header position from reading any word
         // twice.
         L_DECIDE: begin
-          retry       <= 1'b0;
-          word_count  <= '0;
-          crc         <= CRC_INIT;
-          used_b      <= '0;
-          odd_seen    <= 1'b0;
-          count_first <= '0;
+          retry         <= 1'b0;
+          word_count    <= '0;
+          crc           <= CRC_INIT;
+          used_b        <= '0;
+          pass_stopped  <= 1'b0;
+          first_stopped <= 1'b0;
           if (!valid_a && !valid_b) begin
             // A blank copy B header marks a run cut before its last burn.
             if (blank_b) next_header(scan_index + 1'b1);
@@ -398,7 +403,7 @@ module sw_fuse_load #(
           end else begin
             first_from_b <= use_b_first;
             word_total   <= INDEX_W'(use_b_first ? count_b : count_a);
-            count_first  <= INDEX_W'(use_b_first ? count_b : count_a);
+            first_taken  <= INDEX_W'(use_b_first ? count_b : count_a);
             crc_expected <= use_b_first ? crc_b : crc_a;
             if (valid_a && valid_b) begin
               second_total <= INDEX_W'(use_b_first ? count_a : count_b);
@@ -418,7 +423,7 @@ module sw_fuse_load #(
           end else if (word_valid) begin
             if (!word_bad) begin
               accept_word(word_data, read_from_b);
-            end else if (state == L_DATA_PRIMARY && retry && word_count < count_first) begin
+            end else if (state == L_DATA_PRIMARY && retry && word_count < first_taken) begin
               // Copy B failed here, and the first pass's word is still buffered
               accept_word(buf_rd_data, 1'b0);
             end else if (state == L_DATA_PRIMARY) begin
@@ -435,7 +440,7 @@ module sw_fuse_load #(
         end
 
         L_CHECK: begin
-          if ((crc ^ 32'hFFFF_FFFF) == crc_expected) begin
+          if (!pass_stopped && (crc ^ 32'hFFFF_FFFF) == crc_expected) begin
             commit_ptr <= commit_ptr + word_count;
             insertions <= bump(insertions, 1'b1);
             retries    <= bump(retries, retry || first_from_b);
@@ -445,6 +450,7 @@ module sw_fuse_load #(
             next_header(scan_index + word_count + 1'b1);
           end else if (!retry) begin
             retry        <= 1'b1;
+            pass_stopped <= 1'b0;
             word_count   <= '0;
             word_total   <= second_total;
             crc_expected <= second_crc;
@@ -452,10 +458,10 @@ module sw_fuse_load #(
             start_word('0, 1'b1);
           end else if (blank_b) begin
             // A torn copy A header can carry a miscorrected COUNT that
-            // reaches into a later insertion, so the scan goes back to the
-            // first word of the first pass that is not skippable and reads
-            // it again as a header position.
-            next_header(scan_index + (odd_seen ? resume_offset : word_count) + 1'b1);
+            // reaches into a later insertion. The scan goes back to the word
+            // at which the first pass stopped and reads it again as a header
+            // position.
+            next_header(scan_index + first_taken + INDEX_W'(!first_stopped));
           end else begin
             move(L_FAIL);
           end
@@ -505,7 +511,7 @@ module sw_fuse_load #(
   assign read_copy_b = req_addr[FUSE_ADDR_W-1];
   assign read_index  = req_addr[BUF_ADDR_W-1:0];
   assign torn_exit   = state == L_CHECK && retry && blank_b &&
-      (crc ^ 32'hFFFF_FFFF) != crc_expected;
+      (pass_stopped || (crc ^ 32'hFFFF_FFFF) != crc_expected);
 
   // Read history of one load
   always_ff @(posedge clk or negedge rst_n) begin
@@ -529,25 +535,20 @@ module sw_fuse_load #(
     end else begin
       if (state == L_DECIDE) resume_seen <= 1'b0;
 
-      // First word of the first pass that is not skippable, from the data
+      // Stop word of the first pass, taken from the read data
       if ((state == L_DATA_PRIMARY || state == L_DATA_OTHER) && word_valid && !word_bad &&
           !retry && !resume_seen && !skip_word(word_data)) begin
         resume_seen <= 1'b1;
         resume_word <= read_index;
       end
 
-      // Words from the resume word to the end of the passes may be read
-      // once more in each copy
+      // Only the stop word may be read once more, in each copy
       if (torn_exit && resume_seen) begin
         torn_back     <= 1'b1;
         torn_target   <= resume_word;
-        reads_allowed <= reads_allowed + 2 * (32'(position_last) - 32'(resume_word) + 1);
-        for (int index = 0; index < HALF; index++) begin
-          if (index >= 32'(resume_word) && index <= 32'(position_last)) begin
-            read_seen[index]        <= 1'b0;
-            read_seen[HALF + index] <= 1'b0;
-          end
-        end
+        reads_allowed <= reads_allowed + 2;
+        read_seen[FUSE_ADDR_W'(resume_word)]             <= 1'b0;
+        read_seen[FUSE_ADDR_W'(HALF + 32'(resume_word))] <= 1'b0;
       end
 
       if (read_taken) begin
@@ -574,6 +575,9 @@ module sw_fuse_load #(
   assert property (@(posedge clk) disable iff (!rst_n)
       read_taken && state == L_HEADER_A |->
       !position_open || read_index > position_last || (torn_back && read_index == torn_target));
+  a_torn_resume :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_taken && state == L_HEADER_A && torn_back |-> read_index == torn_target);
   a_header_read_copy_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_taken && state == L_HEADER_A |-> !read_copy_b);

@@ -793,11 +793,24 @@ sync window against the start of the sync word.
 9 Fuse Controller
 =================
 
-The loader ``sw_fuse_load`` takes an insertion in two passes through the
-record buffer. During the first pass it keeps the offset of the first word
-that is not skippable. Where both passes miss and copy B's header word is
-blank (a torn header, interface specification section 19.2), the scan goes
-on at that word and reads it again as a header position, or after the pass
-where every word was skippable. The offset is captured with the flag of a
-non-skippable word, so a load of an image without torn headers takes no
-extra cycle or read.
+The loader ``sw_fuse_load`` takes an insertion in at most two passes through
+the record buffer. Every word that a pass takes is written to the buffer. A
+word that is not skippable ends the pass at once, and the check state takes
+it as a miss without comparing the CRC. The first pass keeps the
+number of words it took and whether it stopped early. Where copy B's word is
+uncorrectable, the second pass takes copy A's word from the buffer when the
+first pass took it, and reads copy A only past the word at which the first
+pass stopped. No word is therefore read twice at one header position.
+
+Where both passes miss and copy B's header word is blank (a torn header,
+interface specification section 19.2), the scan goes on at the word at which
+the first pass stopped and reads it again as a header position, or after the
+words of the pass where the first pass did not stop. The stop costs no cycle
+or read where a pass meets only skippable words.
+
+Assertions in the loader, compiled only for simulation, check the read rules
+of interface specification section 19.2 at the eFuse port. A word is read a
+second time only where the scan goes back to the stop word after a torn
+header, once in each copy. A load reads at most ``fuse_bits / 64`` words plus two for each torn header,
+and a header position never lies behind the words already read except at
+that stop word.

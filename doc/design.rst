@@ -814,3 +814,18 @@ second time only where the scan goes back to the stop word after a torn
 header, once in each copy. A load reads at most ``fuse_bits / 64`` words plus two for each torn header,
 and a header position never lies behind the words already read except at
 that stop word.
+
+The read rule has one known gap. The second pass goes on past the word at
+which the first pass stopped wherever copy B's word there is skippable, and
+copy B's header word of a later run that was cut between its two header
+burns is blank. After a torn header whose wrong COUNT reaches such an
+insertion, the second pass therefore reads that insertion's data words in
+copy B. The scan then goes back to the stop word, and where the later
+insertion's first pass falls back to copy B because copy A's word is
+uncorrectable, it reads that copy B word a second time. The load then reads
+more than the two extra words that interface specification section 19.2
+allows for a torn header, and ``a_read_once`` and ``a_reads_bounded`` fail.
+This was seen in a modified copy of the unit testbench in the small build
+(a torn header at word 0 over two data words, the later insertion at word 3
+and a double error in copy A of word 4), which read one word past the bound.
+No test in the repository covers the case.

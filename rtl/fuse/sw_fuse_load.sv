@@ -204,15 +204,16 @@ module sw_fuse_load #(
     end
   endtask
 
-  // A word that is not skippable ends the pass as a miss. It is still
-  // buffered, because the second pass may need copy A's word there.
-  task automatic accept_word(input logic [DATA_W-1:0] value, input logic from_b);
+  // A blank word or one that is not skippable ends the pass as a miss. It is
+  // still buffered, because the second pass may need copy A's word there.
+  task automatic accept_word(input logic [DATA_W-1:0] value, input logic from_b,
+                             input logic blank);
     buf_wr_en   <= 1'b1;
     buf_wr_addr <= BUF_ADDR_W'(commit_ptr + word_count);
     buf_wr_data <= value;
     if (!retry && from_b) used_b[BUF_ADDR_W'(word_count)] <= 1'b1;
     word_count <= word_count + 1'b1;
-    if (!skip_word(value)) begin
+    if (blank || !skip_word(value)) begin
       pass_stopped <= 1'b1;
       if (!retry) begin
         first_stopped <= 1'b1;
@@ -233,6 +234,7 @@ module sw_fuse_load #(
 
   logic        load_read;
   logic        use_b_first;
+  logic        buffered_stop;
   header_top_t word_top;
 
   assign word_top = header_top_t'(word_data[DATA_W-1:32]);
@@ -240,6 +242,10 @@ module sw_fuse_load #(
   assign load_read = state == L_HEADER_A || state == L_HEADER_B || state == L_HEADER_OTHER ||
       state == L_DATA_PRIMARY || state == L_DATA_OTHER;
   assign use_b_first = !valid_a || (valid_b && count_b < count_a);
+
+  // The buffer keeps no blank flag. A buffered word that is blank can only be
+  // the first pass's stop word, so the second pass stops at that word.
+  assign buffered_stop = first_stopped && (word_count + 1'b1 == first_taken);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -419,13 +425,13 @@ module sw_fuse_load #(
         // Data words of one pass
         L_DATA_PRIMARY, L_DATA_OTHER, L_DATA_REUSE: begin
           if (state == L_DATA_REUSE) begin
-            if (buf_fresh) accept_word(buf_rd_data, 1'b1);
+            if (buf_fresh) accept_word(buf_rd_data, 1'b1, buffered_stop);
           end else if (word_valid) begin
             if (!word_bad) begin
-              accept_word(word_data, read_from_b);
+              accept_word(word_data, read_from_b, word_blank);
             end else if (state == L_DATA_PRIMARY && retry && word_count < first_taken) begin
               // Copy B failed here, and the first pass's word is still buffered
-              accept_word(buf_rd_data, 1'b0);
+              accept_word(buf_rd_data, 1'b0, buffered_stop);
             end else if (state == L_DATA_PRIMARY) begin
               move(L_DATA_OTHER);
               read_word(!retry, scan_index + word_count + 1'b1);
@@ -537,7 +543,7 @@ module sw_fuse_load #(
 
       // Stop word of the first pass, taken from the read data
       if ((state == L_DATA_PRIMARY || state == L_DATA_OTHER) && word_valid && !word_bad &&
-          !retry && !resume_seen && !skip_word(word_data)) begin
+          !retry && !resume_seen && (word_blank || !skip_word(word_data))) begin
         resume_seen <= 1'b1;
         resume_word <= read_index;
       end

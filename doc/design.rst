@@ -795,37 +795,33 @@ sync window against the start of the sync word.
 
 The loader ``sw_fuse_load`` takes an insertion in at most two passes through
 the record buffer. Every word that a pass takes is written to the buffer. A
-word that is not skippable ends the pass at once, and the check state takes
-it as a miss without comparing the CRC. The first pass keeps the
-number of words it took and whether it stopped early. Where copy B's word is
-uncorrectable, the second pass takes copy A's word from the buffer when the
-first pass took it, and reads copy A only past the word at which the first
-pass stopped. No word is therefore read twice at one header position.
+word that is blank or not skippable ends the pass at once, and the check
+state takes it as a miss without comparing the CRC. The blank test uses the
+decoder's flag for a raw word of zero, because a blank word decodes as a
+skippable data word. The first pass keeps the number of words it took and
+whether it stopped early. The buffer holds no blank flag, so a buffered word
+ends the second pass where it is the first pass's stop word, which is the
+only buffered word that can be blank. Where copy B's word is uncorrectable,
+the second pass takes copy A's word from the buffer when the first pass took
+it, and reads copy A only past the word at which the first pass stopped. No
+word is therefore read twice at one header position.
 
 Where both passes miss and copy B's header word is blank (a torn header,
 interface specification section 19.2), the scan goes on at the word at which
 the first pass stopped and reads it again as a header position, or after the
 words of the pass where the first pass did not stop. The stop costs no cycle
-or read where a pass meets only skippable words.
+or read where a pass meets only skippable words that are not blank.
+
+The blank stop keeps the second pass of a torn header out of a later
+insertion whose copy B header word is blank, as left by a run cut between
+its two header burns. Without it, the second pass would read that
+insertion's data words in copy B, and the insertion's own first pass could
+read one of them again where copy A's word is uncorrectable. No test in the
+repository builds this image.
 
 Assertions in the loader, compiled only for simulation, check the read rules
 of interface specification section 19.2 at the eFuse port. A word is read a
 second time only where the scan goes back to the stop word after a torn
-header, once in each copy. A load reads at most ``fuse_bits / 64`` words plus two for each torn header,
-and a header position never lies behind the words already read except at
-that stop word.
-
-The read rule has one known gap. The second pass goes on past the word at
-which the first pass stopped wherever copy B's word there is skippable, and
-copy B's header word of a later run that was cut between its two header
-burns is blank. After a torn header whose wrong COUNT reaches such an
-insertion, the second pass therefore reads that insertion's data words in
-copy B. The scan then goes back to the stop word, and where the later
-insertion's first pass falls back to copy B because copy A's word is
-uncorrectable, it reads that copy B word a second time. The load then reads
-more than the two extra words that interface specification section 19.2
-allows for a torn header, and ``a_read_once`` and ``a_reads_bounded`` fail.
-This was seen in a modified copy of the unit testbench in the small build
-(a torn header at word 0 over two data words, the later insertion at word 3
-and a double error in copy A of word 4), which read one word past the bound.
-No test in the repository covers the case.
+header, once in each copy. A load reads at most ``fuse_bits / 64`` words
+plus two for each torn header, and a header position never lies behind the
+words already read except at that stop word.

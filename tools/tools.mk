@@ -12,6 +12,9 @@ TOOL_VERSIONS := \
   "laypnr --version" \
   "eqcheck --version"
 
+# Commands that the CI targets call (simulation, elaboration check)
+TOOL_COMMANDS := poppy gatesyn
+
 # ----------------------------------------------------------------------------
 # Simulator
 # ----------------------------------------------------------------------------

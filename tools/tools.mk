@@ -70,8 +70,9 @@ synth_run = gatesyn --run-record $(5) tools/synth.tcl \
 # Mutant runs
 # ----------------------------------------------------------------------------
 
-# Templates filled in by dv/mutants/run.py for each mutant's copy of the tree
-MUTANT_ELAB := poppy elab -f {files} --top {top}
+# Template filled in by dv/mutants/run.py for each mutant's copy of the tree.
+# The status file reads "refused" when the copy does not compile and "ran
+# <exit code>" when it ran, so one call both builds and runs the mutant.
 MUTANT_RUN  := poppy sim -f {files} --top {top} --seed {seed} \
   $(if $(SIM_THREADS),--threads $(SIM_THREADS) --build-threads $(SIM_THREADS)) \
-  {args} > {log} 2>&1
+  --status {status} {args} > {log} 2>&1

@@ -580,7 +580,7 @@ model:
 # The table is drawn once (make mutants-draw) and committed before any run.
 mutants: FORCE
 	@test -s dv/mutants/mutants.tsv || { echo "dv/mutants/mutants.tsv is missing" >&2; exit 1; }
-	SIM_ELAB='$(MUTANT_ELAB)' SIM_RUN='$(MUTANT_RUN)' \
+	SIM_RUN='$(MUTANT_RUN)' \
 	  python3 dv/mutants/run.py --work $(BUILD)/mutants --jobs $(JOBS)
 
 # ============================================================================

@@ -2,11 +2,11 @@
 # =============================================================================
 # run.py : apply each mutant to a copy and run its test
 # =============================================================================
-"""The simulator commands come from the environment, set by the Makefile:
-SIM_ELAB, a template with {files} and {top} that only builds the design,
-and SIM_RUN, a template with {files}, {top}, {seed}, {args} and {log}. A
-mutant is killed when its test fails. A build error or a wall-clock time-out
-is not a kill."""
+"""The simulator command comes from the environment, set by the Makefile:
+SIM_RUN, a template with {files}, {top}, {seed}, {args}, {log} and {status}.
+The simulator writes "refused" to the status file when the copy does not
+compile and "ran <exit code>" when it ran. A mutant is killed when its test
+fails. A build error or a wall-clock time-out is not a kill."""
 
 import argparse
 import csv
@@ -36,8 +36,7 @@ def resolve(test, units):
             f"+TEST={name} +seed={seed}")
 
 
-def run_one(row, root, work, units, templates, timeout, proof_timeout):
-    elab_template, run_template = templates
+def run_one(row, root, work, units, run_template, timeout, proof_timeout):
     ident, path, line = row["id"], row["file"], int(row["line"])
     copy = work / ident
     shutil.rmtree(copy, ignore_errors=True)
@@ -56,15 +55,18 @@ def run_one(row, root, work, units, templates, timeout, proof_timeout):
     (copy / path).write_text("\n".join(source) + "\n")
     files, top, seed, args = resolve(row["test"], units)
     log = copy / "run.log"
-    build = subprocess.run(elab_template.format(files=files, top=top), shell=True,
-                           cwd=copy, capture_output=True)
-    if build.returncode != 0:
-        return ident, "no-build", ""
-    command = run_template.format(files=files, top=top, seed=seed, args=args, log=log)
+    status = copy / "run.status"
+    command = run_template.format(files=files, top=top, seed=seed, args=args, log=log,
+                                  status=status)
     try:
         result = subprocess.run(command, shell=True, cwd=copy, timeout=timeout)
     except subprocess.TimeoutExpired:
         return ident, "timeout", str(log)
+    words = status.read_text().split() if status.exists() else []
+    if words[:1] == ["refused"]:
+        return ident, "no-build", str(log)
+    if words[:1] != ["ran"]:
+        return ident, "no-status", str(log)
     text = log.read_text(errors="replace") if log.exists() else ""
     passed = result.returncode == 0 and ("TEST PASSED" in text or " 0 failed" in text)
     if not passed:
@@ -95,9 +97,9 @@ def main():
     parser.add_argument("--proof-timeout", type=int, default=3600)
     args = parser.parse_args()
 
-    templates = (os.environ.get("SIM_ELAB"), os.environ.get("SIM_RUN"))
-    if not all(templates):
-        print("SIM_ELAB or SIM_RUN is not set: no simulator command to run mutants with")
+    run_template = os.environ.get("SIM_RUN")
+    if not run_template:
+        print("SIM_RUN is not set: no simulator command to run mutants with")
         return 2
     root = Path.cwd()
     rows = list(csv.DictReader(open(args.table), delimiter="\t"))
@@ -113,7 +115,7 @@ def main():
     units = unit_runs(root)
     work = root / args.work
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, root, work, units, templates,
+        results = list(pool.map(lambda row: run_one(row, root, work, units, run_template,
                                                     args.timeout, args.proof_timeout),
                                    rows))
     failed = 0
@@ -123,7 +125,7 @@ def main():
         if outcome == "survived" and ident in waived:
             outcome, note = "waived", waived[ident]
         counts[outcome] = counts.get(outcome, 0) + 1
-        if outcome in ("survived", "undecided", "timeout", "no-build", "line-gone"):
+        if outcome in ("survived", "undecided", "timeout", "no-build", "no-status", "line-gone"):
             failed += 1
         print(f"{ident}  {outcome:9s}  {row['unit']:10s} {row['file']}:{row['line']}  {row['test']}  {note}")
     print("mutants: " + ", ".join(f"{count} {name}" for name, count in sorted(counts.items())))

@@ -76,7 +76,7 @@ SLANG_WAIVERS     := lint/slang.f
 
 .PHONY: help versions lint test elab synth synth-unit coverage formal mutants model \
         pnr efficiency campaign powerup mem-campaign gate equiv equiv-units \
-        clean check-pdk check-tests run-selected FORCE
+        clean check-pdk check-tools check-tests run-selected run-times run-times-list FORCE
 
 help:
 	@echo "Targets:"
@@ -109,6 +109,18 @@ versions:
 	  printf '%-22s ' "$${command%% *}"; \
 	  $$command 2>&1 | head -n 1 || echo "not found"; \
 	done
+
+# Every command that the CI targets call
+CI_COMMANDS := $(VERILATOR) verilator_coverage $(SLANG) yosys yosys-abc sby eqy \
+  $(TOOL_COMMANDS) python3 awk sed grep sort cut find xargs timeout
+
+check-tools:
+	@missing=0; \
+	for command in $(CI_COMMANDS); do \
+	  if ! command -v $$command > /dev/null; then \
+	    echo "check-tools: $$command is not on PATH" >&2; missing=1; fi; \
+	done; \
+	exit $$missing
 
 clean:
 	rm -rf $(BUILD)
@@ -342,17 +354,20 @@ summary = awk -v tests=$(TEST_LIST) -v units=$(UNIT_LIST) \
 # Run order
 # ----------------------------------------------------------------------------
 
-# $(call longest_first,TARGET:TIME_FILE:RANK ...)
+# $(call longest_first,GROUP,TARGET:TIME_FILE:RANK:RUN ...)
 # Starts the longest runs first, so that the last to finish are short ones.
-# A run's length is its time in the previous run of this build folder. Runs
-# without one go ahead of every timed run, large-build tests first (RANK 3),
-# then small-build tests (2) and unit benches (1).
-longest_first = $(shell for entry in $(1); do \
-    IFS=: read -r target time_file rank <<< "$$entry"; \
-    seconds=$$(cat "$$time_file" 2> /dev/null); \
-    [[ "$$seconds" =~ ^[0-9]+$$ ]] || seconds=$$((1000000000 + rank)); \
-    echo "$$seconds $$target"; \
-  done | sort -s -k1,1nr | cut -d' ' -f2)
+# A run's length is its time in the previous run of this build folder, else
+# its time for GROUP in $(RUN_TIMES). Runs with neither go ahead of every
+# timed run, large-build tests first (RANK 3), then small-build tests (2) and
+# unit benches (1).
+RUN_TIMES := dv/run_times.list
+longest_first = $(shell printf '%s\n' $(2) | awk -v group=$(1) -v times=$(RUN_TIMES) \
+  'BEGIN { while ((getline line < times) > 0) { split(line, field, " "); \
+      if (field[1] == group && field[3] ~ /^[0-9]+$$/) listed[field[2]] = field[3] } } \
+   NF { split($$0, part, ":"); seconds = ""; \
+      if ((getline seconds < part[2]) <= 0 || seconds !~ /^[0-9]+$$/) \
+        seconds = (part[4] in listed) ? listed[part[4]] : 1000000000 + part[3]; \
+      close(part[2]); print seconds, part[1] }' | sort -s -k1,1nr | cut -d' ' -f2)
 run_rank = $(if $(filter large,$($(1)_BUILD)),3,2)
 
 # ----------------------------------------------------------------------------
@@ -392,6 +407,14 @@ mem-campaign: check-tests
 	  SELECT_NAME=mem_campaign SELECT_BUILD=small SIM_THREADS= run-selected
 	@$(call summary,MEM_REPAIR_RATE,mem_campaign,small)
 
+# Rewrites $(RUN_TIMES) from the time files of make test and make coverage
+# in $(BUILD), so that a fresh checkout also starts its longest runs first.
+run-times: check-tests
+	@{ echo "# Wall time in seconds of each run: <target> <run> <seconds>"; \
+	  echo "# Written by make run-times from the runs of make test and make coverage."; \
+	  $(MAKE) --no-print-directory RUNS_MK=$(TEST_DIR)/runs.mk run-times-list; } > $(BUILD)/run_times.list
+	cp $(BUILD)/run_times.list $(RUN_TIMES)
+
 ifneq ($(RUNS_MK),)
 include $(RUNS_MK)
 
@@ -399,9 +422,18 @@ SELECTED_TOP  := $(if $(SELECT_NAME),$(foreach run,$(TOP_RUNS),$(if $(and \
   $(filter $(SELECT_NAME),$($(run)_NAME)),$(filter $(SELECT_BUILD),$($(run)_BUILD))),$(run))),$(TOP_RUNS))
 SELECTED_UNIT := $(if $(SELECT_NAME),,$(UNIT_RUNS))
 
-run-selected: $(call longest_first,\
-  $(foreach run,$(SELECTED_TOP),$(TEST_DIR)/$(run).rc:$(TEST_DIR)/$(run).time:$(call run_rank,$(run))) \
-  $(foreach run,$(SELECTED_UNIT),$(TEST_DIR)/unit/$(run).rc:$(TEST_DIR)/unit/$(run).time:1))
+run-selected: $(call longest_first,test,\
+  $(foreach run,$(SELECTED_TOP),$(TEST_DIR)/$(run).rc:$(TEST_DIR)/$(run).time:$(call run_rank,$(run)):top/$(run)) \
+  $(foreach run,$(SELECTED_UNIT),$(TEST_DIR)/unit/$(run).rc:$(TEST_DIR)/unit/$(run).time:1:unit/$(run)))
+
+run-times-list:
+	@for run in $(TOP_RUNS:%=top/%) $(UNIT_RUNS:%=unit/%); do \
+	  key=$${run#*/}; \
+	  test_file=$(TEST_DIR)/$${run#top/}.time; \
+	  cover_file=$(COVER_DIR)/run/$$key.time; \
+	  if [ -f $$test_file ]; then echo "test $$run $$(cat $$test_file)"; fi; \
+	  if [ -f $$cover_file ]; then echo "coverage $$run $$(cat $$cover_file)"; fi; \
+	done
 
 $(TEST_DIR)/%.rc: FORCE
 	@rm -f $@ $(@:.rc=.log) $(@:.rc=.time)
@@ -715,13 +747,12 @@ ifneq ($(COVER_RUNS_MK),)
 include $(COVER_RUNS_MK)
 
 # Runs of $(COVER_NOT_RUN) stay out of the model runs, and the report lists
-# them as not run with their reason. These are four TCK-paced runs of the
-# large build (tap_readback, tap_config_scan, tap_trst_guard and
-# reset_trst_only), which take a third of its run time and reach no point
-# that the other runs miss. They still run in make test.
-COVER_SKIPPED  := $(shell awk '{ sub(/\#.*/, "") } NF >= 4 { print $$1 "_" $$2 "_" $$3 }' $(COVER_NOT_RUN))
-COVER_LISTED   := $(foreach run,$(TOP_RUNS),$(if $(filter $(COVER_BUILDS),$($(run)_BUILD)),$(run)))
-COVER_TOP_RUNS := $(filter-out $(COVER_SKIPPED),$(COVER_LISTED))
+# them as not run with their reason. They still run in make test. A unit run
+# is named there with "unit" as its build.
+COVER_SKIPPED   := $(shell awk '{ sub(/\#.*/, "") } NF >= 4 { key = ($$2 == "unit") ? $$1 "_" $$3 : $$1 "_" $$2 "_" $$3; print key }' $(COVER_NOT_RUN))
+COVER_LISTED    := $(foreach run,$(TOP_RUNS),$(if $(filter $(COVER_BUILDS),$($(run)_BUILD)),$(run)))
+COVER_TOP_RUNS  := $(filter-out $(COVER_SKIPPED),$(COVER_LISTED))
+COVER_UNIT_RUNS := $(filter-out $(COVER_SKIPPED),$(UNIT_RUNS))
 cover_unit_model = $(basename $(notdir $($(1)_LIST)))
 
 # $(call cover_model_rule,NAME,FILE_LISTS,TOP,BUILD_JOBS,FLAGS)
@@ -750,11 +781,11 @@ $(COVER_DIR)/run/$(1).rc: $(COVER_DIR)/model/$(2).rc
 endef
 
 $(foreach build,$(COVER_BUILDS),$(eval $(call cover_model_rule,top_$(build),$(call rtl_list,$(build)) $(TB_LIST) $(COVER_LIST),$(TB_TOP),$(COVER_BUILD_JOBS),$(COVER_MODEL_FLAGS_$(build)))))
-$(foreach model,$(sort $(foreach run,$(UNIT_RUNS),$(call cover_unit_model,$(run))|$($(run)_LIST)|$($(run)_TOP))),\
+$(foreach model,$(sort $(foreach run,$(COVER_UNIT_RUNS),$(call cover_unit_model,$(run))|$($(run)_LIST)|$($(run)_TOP))),\
   $(eval $(call cover_model_rule,$(word 1,$(subst |, ,$(model))),$(word 2,$(subst |, ,$(model))),$(word 3,$(subst |, ,$(model))),2)))
 $(foreach run,$(COVER_TOP_RUNS),\
   $(eval $(call cover_run_rule,$(run),top_$($(run)_BUILD),$(TB_TOP),$($(run)_SEED),+TEST=$($(run)_NAME) +seed=$($(run)_SEED) $($(run)_ARGS))))
-$(foreach run,$(UNIT_RUNS),\
+$(foreach run,$(COVER_UNIT_RUNS),\
   $(eval $(call cover_run_rule,$(run),$(call cover_unit_model,$(run)),$($(run)_TOP),$($(run)_SEED),+seed=$($(run)_SEED))))
 
 # The top-level models come first, the large one ahead, because their builds
@@ -763,9 +794,9 @@ $(foreach run,$(UNIT_RUNS),\
 COVER_TOP_MODELS := $(foreach build,large small,$(if $(filter $(build),\
   $(foreach run,$(COVER_TOP_RUNS),$($(run)_BUILD))),$(COVER_DIR)/model/top_$(build).rc))
 
-cover-runs: $(COVER_TOP_MODELS) $(call longest_first,\
-  $(foreach run,$(COVER_TOP_RUNS),$(COVER_DIR)/run/$(run).rc:$(COVER_DIR)/last/$(run).time:$(call run_rank,$(run))) \
-  $(foreach run,$(UNIT_RUNS),$(COVER_DIR)/run/$(run).rc:$(COVER_DIR)/last/$(run).time:1))
+cover-runs: $(COVER_TOP_MODELS) $(call longest_first,coverage,\
+  $(foreach run,$(COVER_TOP_RUNS),$(COVER_DIR)/run/$(run).rc:$(COVER_DIR)/last/$(run).time:$(call run_rank,$(run)):top/$(run)) \
+  $(foreach run,$(COVER_UNIT_RUNS),$(COVER_DIR)/run/$(run).rc:$(COVER_DIR)/last/$(run).time:1:unit/$(run)))
 	@printf '%s\n' $(foreach run,$(COVER_LISTED),"$(run) top $($(run)_NAME) $($(run)_BUILD) $($(run)_SEED)") \
 	  $(foreach run,$(UNIT_RUNS),"$(run) unit $($(run)_NAME) unit $($(run)_SEED)") \
 	  > $(COVER_DIR)/runs.txt

@@ -244,7 +244,7 @@ def main():
         print(f"{run['name']:<34} {entry[1]:<6} {run['seed']:<6} {seconds:>6}  {state:<8} {detail}")
     for entry in sorted(set(not_run) - listed):
         failures.append(f"not-run entry {' '.join(entry)} matches no run of the test list")
-    print(f"{skipped} top-level runs not run in Verilator")
+    print(f"{skipped} runs not run in Verilator, each shown above with its reason")
     print()
 
     # Points of the RTL

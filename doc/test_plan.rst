@@ -865,11 +865,24 @@ testbench of both builds and every unit testbench in Verilator with
 ``--coverage-line`` and ``--coverage-user`` and runs them. Each bench gets
 its own model folder under ``$(BUILD)/coverage/model``, and ``sw_psn_cover``
 is bound into both top-level models. Every top-level test of
-``dv/tests.list`` runs on the build that the list names, except the runs
-listed with a reason in ``dv/coverage/not_run``. The report shows those runs
-as not run. Every unit run of ``dv/unit.list`` runs, on both builds where the
-list has both. Every variable without an initial value starts random, drawn
-from the run's seed (``-x-initial unique`` and ``+verilator+rand+reset+2``).
+``dv/tests.list`` runs on the build that the list names, and every unit run
+of ``dv/unit.list`` runs, except the runs listed with a reason in
+``dv/coverage/not_run``. The report shows each of those runs as not run, with
+its reason, and every one of them still runs in ``make test``. Every variable
+without an initial value starts random, drawn from the run's seed
+(``-x-initial unique`` and ``+verilator+rand+reset+2``).
+
+``dv/coverage/not_run`` leaves out two groups of runs. The first is the four
+TCK-paced runs of the large build named in section 7. The second is the
+large-build run of every test that also runs on the small build with the same
+seed. Line and branch points are counted per source line and cover points per
+name, so such a run adds a point only where the large build reaches a line
+that the small build's runs and the unit runs miss. The large model runs the
+tests that the small build lacks (``efficiency`` and
+``record_queue_overflow``) and ``resp_record_queue_full``, whose small-build
+run is a known failure and writes no coverage data. A test added to both
+builds runs in both models until its large-build run is listed. The 90% goals
+and the cover points are checked on the runs that remain, as described below.
 
 The large model is built with options of its own
 (``COVER_MODEL_FLAGS_large`` in the Makefile). By default Verilator flattens
@@ -952,8 +965,10 @@ exclusion cannot drift onto other code. The table gives the exclusions.
 -----------
 
 The figures below come from ``make coverage`` on both builds, in which every
-run passed, was a listed known failure or was listed in
-``dv/coverage/not_run``. The table gives the merged line and branch
+run passed, was a listed known failure or was one of the four TCK-paced runs
+then listed in ``dv/coverage/not_run``. They were measured before the
+large-build runs of tests that also run on the small build were left out,
+and have not been measured since. The table gives the merged line and branch
 coverage per folder of ``rtl/`` after the exclusions.
 
 .. list-table::
@@ -1121,9 +1136,11 @@ groups. CPU time and memory were not recorded in that run.
    * - Large-build test list, 92 runs
      - 3,448 s summed
 
-The four large-build runs of ``dv/coverage/not_run`` took 1,010 s of CPU
-time (1,291 s summed wall time) in an earlier measurement, and the longest
-of them, ``tap_readback``, took 481 s of its 600 s time-out.
+The four TCK-paced large-build runs of ``dv/coverage/not_run`` took 1,010 s
+of CPU time (1,291 s summed wall time) in an earlier measurement, and the
+longest of them, ``tap_readback``, took 481 s of its 600 s time-out. The
+table was measured with 92 large-build runs, of which three still run in the
+large model.
 
 6 Gate-Level Simulation and Equivalence
 =======================================
@@ -1317,11 +1334,13 @@ macros.
 The following was not measured by ``make coverage``:
 
 * The top-level runs listed in ``dv/coverage/not_run``, each with its
-  reason. These are the large build's ``tap_readback``, ``tap_config_scan``,
-  ``tap_trst_guard`` and ``reset_trst_only``, which are paced by TCK and took
+  reason. The large build's ``tap_readback``, ``tap_config_scan``,
+  ``tap_trst_guard`` and ``reset_trst_only`` are paced by TCK and took
   a third of the large model's run time. They ran once for this
-  measurement, passed and reached no point that the other runs miss. They
-  still run in ``make test``.
+  measurement, passed and reached no point that the other runs miss. The
+  large-build runs of the tests that also run on the small build were not
+  measured one by one, so it is not known which points, if any, only they
+  reach. All of these runs still run in ``make test``.
 * Toggle, expression and FSM coverage.
 * Functions of ``sw_pkg``, in which Verilator places no point.
 * Code inside ```ifndef SYNTHESIS`` blocks.

@@ -357,16 +357,17 @@ summary = awk -v tests=$(TEST_LIST) -v units=$(UNIT_LIST) \
 # $(call longest_first,GROUP,TARGET:TIME_FILE:RANK:RUN ...)
 # Starts the longest runs first, so that the last to finish are short ones.
 # A run's length is its time in the previous run of this build folder, else
-# its time for GROUP in $(RUN_TIMES). Runs with neither go ahead of every
-# timed run, large-build tests first (RANK 3), then small-build tests (2) and
-# unit benches (1).
+# its time for GROUP in $(RUN_TIMES). Runs with neither are taken as new short
+# tests and go behind every timed run, large-build tests first (RANK 3), then
+# small-build tests (2) and unit benches (1). Rewrite $(RUN_TIMES) when a long
+# test is added, so that it does not start last.
 RUN_TIMES := dv/run_times.list
 longest_first = $(shell printf '%s\n' $(2) | awk -v group=$(1) -v times=$(RUN_TIMES) \
   'BEGIN { while ((getline line < times) > 0) { split(line, field, " "); \
       if (field[1] == group && field[3] ~ /^[0-9]+$$/) listed[field[2]] = field[3] } } \
    NF { split($$0, part, ":"); seconds = ""; \
       if ((getline seconds < part[2]) <= 0 || seconds !~ /^[0-9]+$$/) \
-        seconds = (part[4] in listed) ? listed[part[4]] : 1000000000 + part[3]; \
+        seconds = (part[4] in listed) ? listed[part[4]] : part[3] - 4; \
       close(part[2]); print seconds, part[1] }' | sort -s -k1,1nr | cut -d' ' -f2)
 run_rank = $(if $(filter large,$($(1)_BUILD)),3,2)
 

@@ -129,8 +129,9 @@ clean:
 # Lint
 # ============================================================================
 
-LINT_RUNS := $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-verilator-synth-,$(BUILDS)) \
-  $(addprefix lint-slang-,$(BUILDS))
+# Large build first, because its runs are the longest
+LINT_RUNS := $(foreach build,$(BUILDS),lint-verilator-$(build) lint-verilator-synth-$(build) \
+  lint-slang-$(build))
 
 lint:
 	$(MAKE) --no-print-directory -O -j$(JOBS) $(LINT_RUNS)

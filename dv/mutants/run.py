@@ -114,10 +114,15 @@ def main():
                 waived[ident] = reason
     units = unit_runs(root)
     work = root / args.work
+    # Top-level runs take longest, so they start first
+    order = sorted(range(len(rows)), key=lambda index: rows[index]["test"].startswith("unit:"))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, root, work, units, run_template,
-                                                    args.timeout, args.proof_timeout),
-                                   rows))
+        done = list(pool.map(lambda index: run_one(rows[index], root, work, units, run_template,
+                                                   args.timeout, args.proof_timeout),
+                             order))
+    results = [None] * len(rows)
+    for index, result in zip(order, done):
+        results[index] = result
     failed = 0
     counts = {}
     for (ident, outcome, log), row in zip(results, rows):

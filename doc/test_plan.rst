@@ -881,8 +881,10 @@ that the small build's runs and the unit runs miss. The large model runs the
 tests that the small build lacks (``efficiency`` and
 ``record_queue_overflow``) and ``resp_record_queue_full``, whose small-build
 run is a known failure and writes no coverage data. A test added to both
-builds runs in both models until its large-build run is listed. The 90% goals
-and the cover points are checked on the runs that remain, as described below.
+builds runs in both models until its large-build run is listed. The report
+fails when a large-build run is left out for a small-build run that is not
+listed, is itself left out or is a known failure. The 90% goals and the cover
+points are checked on the runs that remain, as described below.
 
 The large model is built with options of its own
 (``COVER_MODEL_FLAGS_large`` in the Makefile). By default Verilator flattens

@@ -13,6 +13,9 @@ from pathlib import Path
 LINE_GOAL = 90.0
 BRANCH_GOAL = 90.0
 
+# Reason of a large-build run left out because the small build runs its test
+SMALL_TWIN = "Runs in Verilator on the small build with the same seed"
+
 # ----------------------------------------------------------------------------
 # Inputs
 # ----------------------------------------------------------------------------
@@ -244,6 +247,15 @@ def main():
         print(f"{run['name']:<34} {entry[1]:<6} {run['seed']:<6} {seconds:>6}  {state:<8} {detail}")
     for entry in sorted(set(not_run) - listed):
         failures.append(f"not-run entry {' '.join(entry)} matches no run of the test list")
+
+    # A large-build run left out for its small-build twin needs that twin to run
+    for (name, build, seed), reason in sorted(not_run.items()):
+        if build != "large" or SMALL_TWIN not in reason:
+            continue
+        twin = (name, "small", seed)
+        if twin not in listed or twin in not_run or twin in known:
+            failures.append(f"run {name} large {seed} is left out for a small-build run "
+                            "that does not run in Verilator or is a known failure")
     print(f"{skipped} runs not run in Verilator, each shown above with its reason")
     print()
 

@@ -99,6 +99,8 @@ help:
 	@echo "  equiv       prove NETLIST of UNIT from UNIT_LIST equal to the RTL, guided by STAGES"
 	@echo "  equiv-units synthesize and prove each unit of the large build alone"
 	@echo "  versions    print the version of every tool"
+	@echo "  check-tools fail when a command that CI calls is not on the path"
+	@echo "  run-times   write dv/run_times.list from the last test and coverage runs"
 	@echo "  clean       remove $(BUILD)/"
 	@echo "Variables: BUILD=$(BUILD) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) SIM_THREADS=$(SIM_THREADS)"
 

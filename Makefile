@@ -708,14 +708,16 @@ COVER_FLAGS := --binary --timing --assert --timescale 1ns/1ps \
   --coverage-line --coverage-user -x-assign unique -x-initial unique -Wno-fatal
 
 # Model options per build
-# The large model keeps its loops as loops and is compiled at -O1, with its
-# construction code at -O0. Unrolled and at the default -Os its C++ compiled
-# far too slowly to fit the coverage run. Its C++ files are gathered into 16
-# groups rather than one per build job. With one group per job the largest,
-# of construction code, held twice the text of any other and finished last.
+# The large model keeps its loops as loops and is compiled at -O0. Unrolled
+# and at the default -Os its C++ compiled far too slowly to fit the coverage
+# run. It runs only three tests, so its build costs more than its runs, and
+# -O0 took less than half the CPU time of -O1 to build while its runs wrote
+# the same coverage data. Its C++ files are gathered into 16 groups rather
+# than one per build job. With one group per job the largest, of construction
+# code, held twice the text of any other and finished last.
 COVER_MODEL_FLAGS_small :=
 COVER_MODEL_FLAGS_large := --unroll-count 1 --output-groups 16 \
-  -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0'
+  -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0'
 
 # Every variable without an initial value starts random, drawn from the seed
 COVER_PLUSARGS = +verilator+seed+$(1) +verilator+rand+reset+2

@@ -895,8 +895,8 @@ coverage run. The large model is therefore verilated with
 ``-O0``. It runs only three tests, so its build outweighs their runs. Built
 with ``-O1`` for the evaluation code it took 1,374 s of CPU time to build and
 ``efficiency`` 36 s to run, and with ``-O0`` 606 s and 95 s, with the same
-coverage data from ``efficiency`` byte for byte (one build of each, on a
-shared machine).
+coverage data from ``efficiency`` byte for byte (one build of each by the
+model rule of ``make coverage``, on a shared machine).
 Its C++ files are gathered into 16 groups (``--output-groups``) rather than
 one per compile job, so that no single group of construction code is left
 compiling alone at the end.

@@ -24,6 +24,7 @@ package sw_efuse_pkg;
     int cut_burn;  // burn number that the cut hook stops
     int unsigned cut_bits;  // bits of that burn blown before the cut
     bit cut_hit;
+    int unsigned burn_order[64];  // bit indices in the order a burn blows them
     int unsigned word_reads[];
     int unsigned word_burns[];
     string problems[$];  // port rule breaches, for the testbench to report
@@ -52,6 +53,7 @@ package sw_efuse_pkg;
       clear_counts();
       cut_burn = -1;
       cut_bits = 0;
+      foreach (burn_order[b]) burn_order[b] = b;
     endfunction
 
     function void clear_counts();
@@ -95,6 +97,16 @@ package sw_efuse_pkg;
 
     function logic [63:0] read_value(int unsigned index);
       return blown[index] ^ flip[index];
+    endfunction
+
+    // Any permutation of the 64 bit indices, lowest bit first after erase()
+    function void set_burn_order(int unsigned order[64]);
+      bit seen[64];
+      foreach (order[k]) begin
+        if (order[k] > 63 || seen[order[k]]) $fatal(1, "efuse: burn order is not a permutation");
+        seen[order[k]] = 1;
+      end
+      burn_order = order;
     endfunction
 
     // Stop burn number `burn` (counted from now) after `bits` of its bits
@@ -218,7 +230,7 @@ module sw_efuse_model #(
         end
       end
 
-      // Burn, lowest bit first
+      // Burn, one bit at a time in burn_order
       if (op == OP_BURN && !cut) begin
         op_cycles <= op_cycles + 1;
         if (op_cut && (op_blown == state.cut_bits || op_bits == '0)) begin
@@ -229,11 +241,11 @@ module sw_efuse_model #(
           if (op_bits == '0) begin
             op <= OP_NONE;
           end else begin
-            for (int b = 0; b < 64; b++) begin
-              if (op_bits[b]) begin
-                state.blow(op_index, b);
-                op_bits[b] <= 1'b0;
-                op_blown   <= op_blown + 1;
+            for (int k = 0; k < 64; k++) begin
+              if (op_bits[state.burn_order[k]]) begin
+                state.blow(op_index, state.burn_order[k]);
+                op_bits[state.burn_order[k]] <= 1'b0;
+                op_blown <= op_blown + 1;
                 break;
               end
             end

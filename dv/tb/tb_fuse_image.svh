@@ -119,7 +119,9 @@ class tb_fuse_image;
   int reads;
   int corrected[2];
   int uncorrectable[2];
+  int torn;
   int read_map[];
+  int reread_map[];  // second reads allowed where the scan went back
   bit [55:0] read_data[int];
   tb_word_state_e read_state[int];
 
@@ -127,6 +129,7 @@ class tb_fuse_image;
     half = FUSE_WORDS / 2;
     raw = new[FUSE_WORDS];
     read_map = new[FUSE_WORDS];
+    reread_map = new[FUSE_WORDS];
     clear();
   endfunction
 
@@ -173,7 +176,8 @@ class tb_fuse_image;
   // Reference load
   // --------------------------------------------------------------------------
 
-  // Word index of copy, read from the array once per load
+  // Word index of copy, read from the array once per load unless forget()
+  // clears it
   function tb_word_state_e take(int copy, int index, output bit [55:0] data);
     int address = copy * half + index;
     if (!read_state.exists(address)) begin
@@ -189,22 +193,31 @@ class tb_fuse_image;
     return read_state[address];
   endfunction
 
+  function void forget(int index);
+    for (int copy = 0; copy < 2; copy++) begin
+      read_state.delete(copy * half + index);
+      read_data.delete(copy * half + index);
+      reread_map[copy*half+index]++;
+    end
+  endfunction
+
   // Data words behind the header at index, each from the preferred copy or
-  // from the other where it is uncorrectable
+  // from the other where it is uncorrectable. first_kept is the first of them
+  // that is not skippable, or the word after the pass.
   function bit take_pass(int prefer, int header_index, bit [55:0] header,
                          output tb_fuse_record_t records[$], output bit crc_ok,
-                         output bit all_skippable);
+                         output int first_kept);
     bit [55:0] words[$];
     records.delete();
     crc_ok = 0;
-    all_skippable = 1;
+    first_kept = header_index + 1 + tb_fuse_code::count_of(header);
     for (int j = header_index + 1; j <= header_index + tb_fuse_code::count_of(header); j++) begin
       bit [55:0] data;
       if (take(prefer, j, data) == WORD_UNCORRECTABLE &&
           take(1 - prefer, j, data) == WORD_UNCORRECTABLE)
         return 0;
       words.push_back(data);
-      if (!tb_fuse_code::skippable(data)) all_skippable = 0;
+      if (!tb_fuse_code::skippable(data) && j < first_kept) first_kept = j;
       for (int slot = 0; slot < 2; slot++) begin
         bit [19:0] record = data[20*slot+:20];
         if (record[19]) records.push_back('{int'(record[18:11]), int'(record[10:9]),
@@ -230,7 +243,9 @@ class tb_fuse_image;
     reads = 0;
     corrected = '{0, 0};
     uncorrectable = '{0, 0};
+    torn = 0;
     foreach (read_map[a]) read_map[a] = 0;
+    foreach (reread_map[a]) reread_map[a] = 0;
     read_data.delete();
     read_state.delete();
 
@@ -246,8 +261,8 @@ class tb_fuse_image;
       bit [55:0] second_header;
       tb_fuse_record_t records[$];
       bit crc_ok;
-      bit all_skippable;
-      bit second_skippable;
+      int resume;
+      int second_resume;
 
       // Header words of the position
       if (take(0, i, word_a) == WORD_UNCORRECTABLE) begin
@@ -288,7 +303,7 @@ class tb_fuse_image;
           first_header;
 
       // First pass, copy A preferred
-      if (!take_pass(0, i, first_header, records, crc_ok, all_skippable)) begin
+      if (!take_pass(0, i, first_header, records, crc_ok, resume)) begin
         fail = 1;
         break;
       end
@@ -299,7 +314,7 @@ class tb_fuse_image;
       end
 
       // Second pass, copy B preferred
-      if (!take_pass(1, i, second_header, records, crc_ok, second_skippable)) begin
+      if (!take_pass(1, i, second_header, records, crc_ok, second_resume)) begin
         fail = 1;
         break;
       end
@@ -309,9 +324,12 @@ class tb_fuse_image;
         continue;
       end
 
-      // Both missed
-      if (blank_b && all_skippable) begin
-        i += 1 + tb_fuse_code::count_of(first_header);
+      // Both missed under a torn header: the scan goes back to the first
+      // word of the first pass that is not skippable and reads it again
+      if (blank_b) begin
+        torn++;
+        i = resume;
+        if (i < half) forget(i);
         continue;
       end
       fail = 1;

@@ -186,15 +186,17 @@ class tb_fuse_tests extends tb_mem_tests;
     end
   endfunction
 
-  // Holds for every load, good or failed
-  function void check_read_once(string what);
+  // Holds for every load, good or failed. A word is read a second time only
+  // where the reference goes back after a torn header, and each torn header
+  // adds at most two reads.
+  function void check_read_once(tb_fuse_image reference, string what);
     foreach (die.word_reads[a])
-      if (die.word_reads[a] > 1)
+      if (die.word_reads[a] > 1 + reference.reread_map[a])
         log.error($sformatf("%s: copy %s word %0d read %0d times in one load", what,
                             (a < HALF) ? "A" : "B", a % HALF, die.word_reads[a]));
-    if (die.reads > FUSE_WORDS)
-      log.error($sformatf("%s: %0d words read from a %0d-word array", what, die.reads,
-                          FUSE_WORDS));
+    if (die.reads > FUSE_WORDS + 2 * reference.torn)
+      log.error($sformatf("%s: %0d words read from a %0d-word array with %0d torn headers",
+                          what, die.reads, FUSE_WORDS, reference.torn));
   endfunction
 
   function bit [7:0] sat(int value);
@@ -208,7 +210,7 @@ class tb_fuse_tests extends tb_mem_tests;
     reference = snapshot();
     reference.load();
     check_ports_against(reference, what);
-    check_read_once(what);
+    check_read_once(reference, what);
     if (env.vif.repair_done !== 1'b1) log.error($sformatf("%s: repair_done low", what));
     if (env.vif.repair_fail !== reference.fail)
       log.error($sformatf(

@@ -224,10 +224,12 @@ package tb_fuse_pkg;
     int          corrected  [    2];
     int          bad        [    2];
     int          next_free;
+    int          torn;
     logic [63:0] view       [WORDS];
     bit          seen       [WORDS];
 
-    // Every word is read at most once in a load, so it is counted once.
+    // A word is read once per load, so it is counted once, except where the
+    // scan goes back after a torn header and seen[] is cleared for it.
     function word_state_e fetch(int copy, int index, output logic [55:0] data);
       word_state_e result;
       result = fuse_code::decode(view[copy*HALF+index], data);
@@ -289,7 +291,7 @@ package tb_fuse_pkg;
       bit          valid_b;
       bit          blank_b;
       bit          b_first;
-      bit          odd;
+      int          resume;
       applied.delete();
       fail       = 0;
       insertions = 0;
@@ -299,6 +301,7 @@ package tb_fuse_pkg;
       corrected  = '{0, 0};
       bad        = '{0, 0};
       next_free  = 0;
+      torn       = 0;
       index      = 0;
       foreach (seen[i]) seen[i] = 0;
       while (index < HALF && !fail) begin
@@ -345,16 +348,29 @@ package tb_fuse_pkg;
           continue;
         end
         if (fail) break;
-        odd = 0;
-        foreach (words[k]) if (!fuse_code::skippable(words[k])) odd = 1;
+        resume = index + 1 + int'(first[46:41]);
+        foreach (words[k]) begin
+          if (!fuse_code::skippable(words[k])) begin
+            resume = index + 1 + k;
+            break;
+          end
+        end
         if (pass(1, index, int'(second[46:41]), second[31:0], words)) begin
           accept(words, index, 1);
           index += 1 + int'(second[46:41]);
           continue;
         end
         if (fail) break;
-        if (blank_b && !odd) begin
-          index += 1 + int'(second[46:41]);
+
+        // Torn header: back to the first word of the first pass that is not
+        // skippable, which is then read again in both copies.
+        if (blank_b) begin
+          torn++;
+          index = resume;
+          if (index < HALF) begin
+            seen[index]      = 0;
+            seen[HALF+index] = 0;
+          end
           continue;
         end
         fail = 1;
@@ -1318,8 +1334,8 @@ package tb_fuse_pkg;
 
     // One header of a random image takes three or four flipped bits in both
     // copies, or in one copy only, and some data words take errors that
-    // leave them readable in one copy. The load must match the reference, read
-    // no word twice, and either restore every record of the clean image or
+    // leave them readable in one copy. The load must match the reference, keep
+    // to the read bound, and either restore every record of the clean image or
     // apply nothing and flag. A header damaged in one copy only must be
     // restored from the other.
     task test_header_errors(int runs);
@@ -1371,8 +1387,9 @@ package tb_fuse_pkg;
         end
         state.reads = 0;
         load_and_check($sformatf("header errors %0d", run), expect_load);
-        check(state.reads <= WORDS, $sformatf(
-              "header errors %0d: %0d words read, array %0d", run, state.reads, WORDS));
+        check(state.reads <= WORDS + 2 * expect_load.torn, $sformatf(
+              "header errors %0d: %0d words read, array %0d, %0d torn headers", run, state.reads,
+              WORDS, expect_load.torn));
         if (vif.load_fail) begin
           flagged++;
           check(chains.received == 0, $sformatf(
@@ -1394,6 +1411,294 @@ package tb_fuse_pkg;
       end
       $display("INFO header errors: %0d runs, %0d restored, %0d flagged", runs, restored, flagged);
       check(flagged > 0 && restored > 0, "header errors never flagged or never restored");
+      end_test();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Torn header words
+    // ------------------------------------------------------------------------
+
+    // Bits of word blown by a burn cut after `bits` of them, in burn order
+    static function logic [63:0] partial_burn(logic [63:0] word, int unsigned order[64], int bits);
+      logic [63:0] part;
+      int          blown;
+      part  = '0;
+      blown = 0;
+      for (int k = 0; k < 64 && blown < bits; k++) begin
+        if (word[order[k]]) begin
+          part[order[k]] = 1'b1;
+          blown++;
+        end
+      end
+      return part;
+    endfunction
+
+    // A torn word at header position `at` that decodes as a valid header
+    // whose COUNT goes past the `own` data words of its insertion
+    static function bit reaches(logic [63:0] word, int at, int own);
+      logic [55:0] data;
+      if (fuse_code::decode(word, data) == WORD_BAD) return 0;
+      return fuse_code::header_ok(data, at) && int'(data[46:41]) > own;
+    endfunction
+
+    static function int reaching_cuts(logic [63:0] word, int unsigned order[64], int at, int own);
+      int hits;
+      hits = 0;
+      for (int bits = 0; bits < $countones(word); bits++)
+      if (reaches(partial_burn(word, order, bits), at, own)) hits++;
+      return hits;
+    endfunction
+
+    function void lowest_first(output int unsigned order[64]);
+      foreach (order[k]) order[k] = k;
+    endfunction
+
+    function void random_order(output int unsigned order[64]);
+      int unsigned pool[$];
+      for (int b = 0; b < 64; b++) pool.push_back(b);
+      pool.shuffle();
+      foreach (order[k]) order[k] = pool[k];
+    endfunction
+
+    // Spares of one group, in the order that its chain streams them, so the
+    // insertion and its header do not depend on the collect timing
+    function void group_records(int group, int count, ref bit used[SPARES], ref rec_t records[$]);
+      records.delete();
+      while (records.size() < count) begin
+        rec_t r;
+        r     = random_record();
+        r.mem = group * MEMS_G + (r.mem % MEMS_G);
+        if (!used[r.mem*4+r.elem]) begin
+          used[r.mem*4+r.elem] = 1;
+          records.push_back(r);
+        end
+      end
+      records.sort() with (item.mem * 4 + item.elem);
+    endfunction
+
+    function logic [63:0] planned_header(rec_t records[$]);
+      logic [55:0] words[$];
+      image_builder::pack(records, words);
+      return fuse_code::encode(fuse_code::header_word(words.size(), fuse_code::crc(words)));
+    endfunction
+
+    // Scan rule 7 on images built by hand, against counts worked out here.
+    // Insertion 0 is one data word at words 0 to 1, the torn header sits at
+    // word 2 over one data word, and the next insertion is at words 4 to 6.
+    task test_torn_reference();
+      image_builder        image;
+      ref_load             expect_load;
+      rec_t                base        [$];
+      rec_t                torn        [$];
+      rec_t                later       [$];
+      rec_t                all         [$];
+      logic         [55:0] words       [$];
+      bit                  used        [SPARES];
+      int                  reads;
+      begin_test("torn_header_reference");
+      group_records(0, 2, used, base);
+      group_records(0, 2, used, torn);
+      group_records(0, 4, used, later);
+
+      // COUNT 3 reaches the header at word 4, which is read again in both
+      // copies; word 5 of copy A is kept from the torn passes.
+      for (int count = 1; count <= 4; count++) begin
+        image = new();
+        void'(image.add(base, 0));
+        image_builder::pack(torn, words);
+        image.put(3, words[0]);
+        void'(image.add(later, 4));
+        image.put(2, fuse_code::header_word(count, 32'h1234_5678), 1, 0);
+        expect_load = new();
+        expect_load.view = image.raw;
+        expect_load.run();
+        // Reads: word 0 in both copies and 1 in A, both copies of word 2,
+        // both passes over words 3 to 2 + count, then the insertion at 4
+        // where the scan went back or after the pass, and copy A to the end.
+        if (count == 1) reads = 3 + 2 + 2 * 1 + 2 + 2 + (HALF - 7);
+        else reads = 3 + 2 + 2 * count + 2 + (count >= 4 ? 0 : 1) + (count >= 3 ? 0 : 1) +
+            (HALF - 7);
+        check(!expect_load.fail && expect_load.insertions == 2 && expect_load.torn == 1,
+              $sformatf("COUNT %0d: fail %0b, %0d insertions, %0d torn", count, expect_load.fail,
+                        expect_load.insertions, expect_load.torn));
+        check(expect_load.applied.size() == base.size() + later.size(), $sformatf(
+              "COUNT %0d: %0d records applied", count, expect_load.applied.size()));
+        check(expect_load.words_read == reads, $sformatf(
+              "COUNT %0d: %0d reads, expected %0d", count, expect_load.words_read, reads));
+        check(expect_load.next_free == 7, $sformatf(
+              "COUNT %0d: next free word %0d", count, expect_load.next_free));
+      end
+
+      // Copy B's header word not blank: the load fails
+      image.put(2, fuse_code::header_word(3, 32'h1234_5678), 0, 1);
+      expect_load = new();
+      expect_load.view = image.raw;
+      expect_load.run();
+      check(expect_load.fail && expect_load.applied.size() == 0 && expect_load.torn == 0,
+            "header word in both copies with a wrong CRC is not a load failure");
+
+      // The torn insertion's data word unreadable in copy A: copy B's stands in
+      image = new();
+      void'(image.add(base, 0));
+      image.put(3, words[0]);
+      void'(image.add(later, 4));
+      image.put(2, fuse_code::header_word(3, 32'h1234_5678), 1, 0);
+      image.raw[3] ^= 64'h3;
+      expect_load = new();
+      expect_load.view = image.raw;
+      expect_load.run();
+      check(!expect_load.fail && expect_load.insertions == 2 && expect_load.bad[0] == 1,
+            $sformatf("unreadable torn data word: fail %0b, %0d insertions, %0d bad in A",
+                      expect_load.fail, expect_load.insertions, expect_load.bad[0]));
+      end_test();
+    endtask
+
+    // A reset after each bit of the header burn of copy A and of copy B, in
+    // the burn orders below, then a run with the same spares and one more,
+    // then a load. One order is searched so that some cut leaves a torn word
+    // whose COUNT, after a miscorrection, reaches the later insertion.
+    task test_torn_header();
+      image_builder        image;
+      ref_load             expect_load;
+      rec_t                base        [$];
+      rec_t                extra       [$];
+      rec_t                more        [$];
+      rec_t                wanted      [$];
+      bit                  used        [SPARES];
+      int unsigned         orders      [$][64];
+      string               order_names [$];
+      int unsigned         order       [64];
+      logic         [63:0] header;
+      logic         [31:0] status;
+      int                  group;
+      int                  first;
+      int                  own;
+      int                  reached     [$];
+      int                  cases;
+      int                  torn_applied;
+      int                  tries;
+      bit                  err;
+      begin_test("torn_header_then_later_run");
+      group = $urandom_range(GROUPS - 1);
+
+      // Spares whose planned header reaches under lowest-first order
+      lowest_first(order);
+      for (tries = 0; tries < 400; tries++) begin
+        foreach (used[i]) used[i] = 0;
+        group_records(group, 2, used, base);
+        group_records(group, HALF > 8 ? 3 : 2, used, extra);
+        group_records(group, 1, used, more);
+        first = 1 + (base.size() + 1) / 2;
+        own   = (extra.size() + 1) / 2;
+        if (reaching_cuts(planned_header(extra), order, first, own) > 0) break;
+      end
+      $display("INFO torn header: %0d record sets tried for a lowest-first reach", tries + 1);
+
+      // The header word as the design writes it, from an uncut run
+      image = new();
+      void'(image.add(base));
+      image.install();
+      load_and_check("torn header, dry run base", expect_load);
+      foreach (extra[k]) chains.enable(extra[k]);
+      state.set_latency(3);
+      program_run(status);
+      // The packing order inside an insertion is not specified, so a header
+      // other than the planned one is only noted; the orders are searched on
+      // the word that was burned.
+      header = state.blown[first];
+      if (header != planned_header(extra))
+        $display("INFO torn header: dry run header 0x%016h, planned 0x%016h", header,
+                 planned_header(extra));
+
+      orders.push_back(order);
+      order_names.push_back("lowest bit first");
+      foreach (order[k]) order[k] = 63 - k;
+      orders.push_back(order);
+      order_names.push_back("highest bit first");
+      for (tries = 0; tries < 2000; tries++) begin
+        random_order(order);
+        if (reaching_cuts(header, order, first, own) > 0) break;
+      end
+      orders.push_back(order);
+      order_names.push_back($sformatf("random order %0d", tries + 1));
+
+      foreach (orders[o]) begin
+        reached.push_back(0);
+        for (int copy = 0; copy < 2; copy++) begin
+          for (int bits = 0; bits < $countones(header); bits++) begin
+            string what;
+            bit    reach;
+            what = $sformatf("%s, copy %s header cut after %0d of %0d bits", order_names[o],
+                             copy ? "B" : "A", bits, $countones(header));
+            image = new();
+            void'(image.add(base));
+            image.install();
+            state.set_burn_order(orders[o]);
+            load_and_check({what, ", base"}, expect_load);
+            foreach (extra[k]) chains.enable(extra[k]);
+            state.set_latency(3);
+            state.arm_cut(2 * own + copy, bits);
+            write_reg(R_CTRL, 32'h2, err);
+            check(!err, {what, ": PROGRAM refused"});
+            begin
+              int waited;
+              waited = 0;
+              while (!vif.cut && waited < 100_000) begin
+                @(posedge vif.clk);
+                waited++;
+              end
+              check(vif.cut, {what, ": cut never reached"});
+            end
+
+            // The torn insertion is the last one, so its load never fails
+            load_and_check({what, ", after the cut"}, expect_load);
+            check(!expect_load.fail && (expect_load.applied.size() == base.size() ||
+                  expect_load.applied.size() == base.size() + extra.size()), $sformatf(
+                  "%s: reference applies %0d records, fail %0b", what,
+                  expect_load.applied.size(), expect_load.fail));
+            if (expect_load.applied.size() != base.size()) torn_applied++;
+            reach = copy == 0 && reaches(state.read_value(first), first, own);
+            if (reach) reached[o]++;
+
+            // Later run with the same spares and one more
+            foreach (extra[k]) chains.enable(extra[k]);
+            foreach (more[k]) chains.enable(more[k]);
+            program_run(status);
+            check(!status[ST_PROGRAM_FAIL] && !status[ST_FULL], $sformatf(
+                  "%s: later run STATUS 0x%08h", what, status));
+            state.reads = 0;
+            load_and_check({what, ", later run"}, expect_load);
+            check(!vif.load_fail && !expect_load.fail, $sformatf(
+                  "%s: load_fail %0b, reference fail %0b", what, vif.load_fail, expect_load.fail));
+            check(state.reads <= WORDS + 2 * expect_load.torn, $sformatf(
+                  "%s: %0d reads, bound %0d with %0d torn headers", what, state.reads,
+                  WORDS + 2 * expect_load.torn, expect_load.torn));
+            if (reach)
+              check(expect_load.torn == 1, $sformatf(
+                    "%s: torn word reaches the later insertion, reference finds %0d torn", what,
+                    expect_load.torn));
+            wanted.delete();
+            foreach (base[k]) wanted.push_back(base[k]);
+            foreach (extra[k]) wanted.push_back(extra[k]);
+            foreach (more[k]) wanted.push_back(more[k]);
+            foreach (wanted[k]) begin
+              int spare;
+              spare = wanted[k].mem * 4 + wanted[k].elem;
+              check(chains.enabled[spare] && chains.address[spare] ==
+                    (wanted[k].elem >= 2 ? (wanted[k].addr & 7) : wanted[k].addr), $sformatf(
+                    "%s: memory %0d spare %0d not restored", what, wanted[k].mem,
+                    wanted[k].elem));
+            end
+            cases++;
+          end
+        end
+        $display("INFO torn header, %s: %0d of %0d copy A cut points reach the later insertion",
+                 order_names[o], reached[o], $countones(header));
+      end
+      $display("INFO torn header: %0d cases, header word 0x%016h with %0d ones, %0d kept the torn insertion",
+               cases, header, $countones(header), torn_applied);
+      check(reached.sum() > 0, "no cut point reached the later insertion");
+      state.set_burn_order(orders[0]);
       end_test();
     endtask
 
@@ -1462,6 +1767,10 @@ package tb_fuse_pkg;
       else $display("INFO powerup_bound runs in the large build only");
       test_status_at_idle();
       test_program_again();
+      // Last, so the random draws of the tests above and of the power-up
+      // figure stay as they were
+      test_torn_reference();
+      test_torn_header();
     endtask
   endclass
 

@@ -3187,8 +3187,9 @@ records every broadcast record and streams the enabled spares on a collect,
 with random backpressure. After each load it compares every spare with the
 reference loader, the flag, and the ERRORS, LOAD_INFO, FALLBACK and first
 free word registers. The eFuse model keeps its bits across resets, can fail chosen
-bits to blow, invert chosen bits on every read, and stop a burn after a given
-number of bits and ask the testbench for a reset.
+bits to blow, invert chosen bits on every read, blow a word's bits in a chosen
+order, and stop a burn after a given number of bits and ask the testbench for
+a reset.
 
 The cases are listed in the table.
 
@@ -3225,10 +3226,17 @@ The cases are listed in the table.
        word's bits
      - The load applies the insertion whole or not at all, without a flag,
        and the repeated run is restored
-   * - Reset after every bit of copy A's and copy B's header burn, followed by
-       a later run and a load
+   * - Torn copy A header with COUNT 1 to 4 and a wrong CRC before an
+       insertion, built by hand (reference loader only)
+     - Both good insertions applied, the reads counted by hand, a failed
+       load where copy B holds the same header
+   * - Reset after every bit of copy A's and copy B's header burn, with the
+       bits blown lowest first, highest first and in a random order chosen
+       so that some torn header reaches the next insertion, each followed by
+       a later run of the same spares and one more and a load
      - The later insertion and every earlier one are applied, without a
-       flag, and the torn insertion is applied whole or not at all
+       flag, the torn insertion is applied whole or not at all, and at most
+       2H words plus two per torn header are read
    * - Interrupted insertion (blank header word, headless data words) and
        a later run
      - The run appends after the headless words and both insertions load

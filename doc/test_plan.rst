@@ -429,7 +429,8 @@ to 1. It answers a read exactly L cycles after the read is taken, with L set
 by the test from 1 to 150. A burn takes a set-up time and a time per blown
 bit, both set by the test. Chosen bits can fail to blow or read inverted, and
 a burn can be cut after a given number of its bits, after which the test
-resets the design. A burn of a word that already holds a blown bit, an
+resets the design. A burn blows its bits lowest first unless the test sets
+another order of the 64 bit positions. A burn of a word that already holds a blown bit, an
 address outside the array and a read and burn in one request fail the run.
 
 Expected values come from the testbench's own image builder and loader
@@ -438,8 +439,11 @@ Expected values come from the testbench's own image builder and loader
 records of each insertion. The loader runs the load rules on the array as the
 eFuse model returns it and gives the repair port of every memory, the
 failure flag, the ERRORS and LOAD_INFO counters, the first free word and the
-number of reads of every word. After each load the test compares all of
-these with the design.
+number of reads of every word. After a torn header the loader goes back to
+the first word of the first pass that is not skippable and counts the
+second read of that word in each copy. The loader counts a corrected or
+uncorrectable word in ERRORS at each read. After each load the test compares
+all of these with the design.
 
 After a programming run the test checks the whole array. Words outside the
 new insertion are unchanged, both copies of the insertion are equal and clean
@@ -508,6 +512,22 @@ The table lists the tests. Each runs on both builds with seed 1.
      - No record applied that a good header does not cover, no insertion
        in part, no insertion lost without ``repair_fail``, at most the
        array's word count read, result equal to the reference
+   * - ``fuse_torn_reference``
+     - Reference loader only: a torn copy A header at word 2 with COUNT 1
+       to 5 and a wrong CRC over one data word, an insertion at words 4 to
+       6, and the same header in copy B as well
+     - Both good insertions applied, the read of every word as worked out
+       by hand, the second read of word 4 in both copies, and a failed load
+       where copy B holds the header
+   * - ``fuse_torn_header``
+     - A run of new records of one group cut after every bit of copy A's
+       header burn and of copy B's, lowest bit first, then a run with the
+       same spares and one more, then a load. Then the cut points at which
+       the torn word reaches the later insertion, under the first of
+       highest bit first and random orders that has one
+     - Every load matches the reference, no ``repair_fail``, every spare of
+       the three runs at its repair port, at most the array's word count
+       plus two per torn header read
    * - ``powerup``
      - A full image of one record in each of 2 x (H - 1) memories at read
        latency 150, with copy A clean and with copy A uncorrectable in

@@ -31,5 +31,6 @@ package sw_tb_pkg;
   `include "tb_resp_tests.svh"
   `include "tb_cover_tests.svh"
   `include "tb_held_tests.svh"
+  `include "tb_torn_tests.svh"
 
 endpackage

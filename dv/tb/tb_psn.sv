@@ -103,7 +103,7 @@ module tb_psn;
   // --------------------------------------------------------------------------
 
   tb_env       env;
-  tb_held_tests tests;
+  tb_torn_tests tests;
   string       test_name;
   int          seed;
   longint      watchdog;

@@ -275,8 +275,11 @@ check, or a weakness found by a probe or by reasoning.
     header the load fails and no repair is applied.
 15. A programming run cut while copy A's header is burned can leave a
     header whose partial COUNT, after a miscorrection, reaches a later run's
-    insertion. The load then fails although that insertion is intact. No
-    test reaches this case.
+    insertion. The load rules now go on at the later insertion's header, but
+    the loader as it stands fails the load although that insertion is
+    intact. `fuse_torn_header` on both builds and the unit runs
+    `fuse_small` and `fuse_large` reach the case and are listed in
+    `dv/known_failures.list`.
 16. A full fuse image holds 62 records in the large build and 14 in the
     small build, so at most that many memories are repaired at power-up.
     The power-up figure is for a full image.

@@ -23,6 +23,7 @@ rtl/sched/sw_shift_seq.sv
 rtl/node/sw_node_cmp.sv
 rtl/node/sw_node_regs.sv
 rtl/node/sw_node_resp.sv
+rtl/node/sw_node_capture.sv
 rtl/node/sw_node.sv
 rtl/egress/sw_egress.sv
 rtl/regs/sw_regs.sv
@@ -32,6 +33,8 @@ rtl/tap/sw_tap_xfer.sv
 rtl/tap/sw_tap_cfg.sv
 rtl/src/sw_axi_rd.sv
 rtl/src/sw_src_regs.sv
+rtl/src/sw_src_fetch.sv
+rtl/src/sw_src_out.sv
 rtl/src/sw_axi_src.sv
 rtl/bist/sw_bira_store.sv
 rtl/bist/sw_bira.sv

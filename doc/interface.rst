@@ -3240,8 +3240,8 @@ The cases are listed in the table.
        so that some torn header reaches the next insertion, each followed by
        a later run of the same spares and one more and a load
      - The later insertion and every earlier one are applied, without a
-       flag, the torn insertion is applied whole or not at all, and at most
-       2H words plus two per torn header are read
+       flag, the torn insertion is applied whole or not at all, and the
+       reads stay within the bound of section 19.2
    * - Interrupted insertion (blank header word, headless data words) and
        a later run
      - The run appends after the headless words and both insertions load

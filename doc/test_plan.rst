@@ -442,9 +442,9 @@ records of each insertion. The loader runs the load rules on the array as the
 eFuse model returns it and gives the repair port of every memory, the
 failure flag, the ERRORS and LOAD_INFO counters, the first free word and the
 number of reads of every word. After a torn header the loader goes back to
-the first word of the first pass that is not skippable and counts the
-second read of that word in each copy. The loader counts a corrected or
-uncorrectable word in ERRORS at each read. After each load the test compares
+the first word of the first pass that is not skippable, and it reads the
+words from there to the last word of the passes again as the scan reaches
+them. ERRORS and the words read of LOAD_INFO count every read. After each load the test compares
 all of these with the design.
 
 After a programming run the test checks the whole array. Words outside the
@@ -518,9 +518,9 @@ The table lists the tests. Each runs on both builds with seed 1.
      - Reference loader only: a torn copy A header at word 2 with COUNT 1
        to 5 and a wrong CRC over one data word, an insertion at words 4 to
        6, and the same header in copy B as well
-     - Both good insertions applied, the read of every word as worked out
-       by hand, the second read of word 4 in both copies, and a failed load
-       where copy B holds the header
+     - Both good insertions applied, the reads of every word as worked out
+       by hand, words 4 to the end of the passes read again, and a failed
+       load where copy B holds the header
    * - ``fuse_torn_header``
      - A run of new records of one group cut after every bit of copy A's
        header burn and of copy B's, lowest bit first, then a run with the
@@ -529,7 +529,8 @@ The table lists the tests. Each runs on both builds with seed 1.
        highest bit first and random orders that has one
      - Every load matches the reference, no ``repair_fail``, every spare of
        the three runs at its repair port, at most the array's word count
-       plus two per torn header read
+       read plus two for every word from the word at which the scan goes on
+       to the end of the torn header's passes
    * - ``powerup``
      - A full image of one record in each of 2 x (H - 1) memories at read
        latency 150, with copy A clean and with copy A uncorrectable in

@@ -120,6 +120,7 @@ class tb_fuse_image;
   int corrected[2];
   int uncorrectable[2];
   int torn;
+  int torn_reads;  // reads that the torn headers add at most
   int read_map[];
   int reread_map[];  // second reads allowed where the scan went back
   bit [55:0] read_data[int];
@@ -177,7 +178,7 @@ class tb_fuse_image;
   // --------------------------------------------------------------------------
 
   // Word index of copy, read from the array once per load unless forget()
-  // clears it
+  // clears it. Every read is counted, as ERRORS and LOAD_INFO do.
   function tb_word_state_e take(int copy, int index, output bit [55:0] data);
     int address = copy * half + index;
     if (!read_state.exists(address)) begin
@@ -198,6 +199,7 @@ class tb_fuse_image;
       read_state.delete(copy * half + index);
       read_data.delete(copy * half + index);
       reread_map[copy*half+index]++;
+      torn_reads++;
     end
   endfunction
 
@@ -244,6 +246,7 @@ class tb_fuse_image;
     corrected = '{0, 0};
     uncorrectable = '{0, 0};
     torn = 0;
+    torn_reads = 0;
     foreach (read_map[a]) read_map[a] = 0;
     foreach (reread_map[a]) reread_map[a] = 0;
     read_data.delete();
@@ -325,11 +328,12 @@ class tb_fuse_image;
       end
 
       // Both missed under a torn header: the scan goes back to the first
-      // word of the first pass that is not skippable and reads it again
+      // word of the first pass that is not skippable, and reads the words
+      // from there to the end of the passes again as it reaches them
       if (blank_b) begin
         torn++;
+        for (int j = resume; j <= i + tb_fuse_code::count_of(first_header); j++) forget(j);
         i = resume;
-        if (i < half) forget(i);
         continue;
       end
       fail = 1;

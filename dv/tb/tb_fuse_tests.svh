@@ -187,16 +187,15 @@ class tb_fuse_tests extends tb_mem_tests;
   endfunction
 
   // Holds for every load, good or failed. A word is read a second time only
-  // where the reference goes back after a torn header, and each torn header
-  // adds at most two reads.
+  // where the reference goes back over it after a torn header.
   function void check_read_once(tb_fuse_image reference, string what);
     foreach (die.word_reads[a])
       if (die.word_reads[a] > 1 + reference.reread_map[a])
         log.error($sformatf("%s: copy %s word %0d read %0d times in one load", what,
                             (a < HALF) ? "A" : "B", a % HALF, die.word_reads[a]));
-    if (die.reads > FUSE_WORDS + 2 * reference.torn)
-      log.error($sformatf("%s: %0d words read from a %0d-word array with %0d torn headers",
-                          what, die.reads, FUSE_WORDS, reference.torn));
+    if (die.reads > FUSE_WORDS + reference.torn_reads)
+      log.error($sformatf("%s: %0d words read from a %0d-word array, %0d more allowed after %0d torn headers",
+                          what, die.reads, FUSE_WORDS, reference.torn_reads, reference.torn));
   endfunction
 
   function bit [7:0] sat(int value);

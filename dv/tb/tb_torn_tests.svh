@@ -105,11 +105,10 @@ class tb_torn_tests extends tb_held_tests;
       void'(image.add_insertion(later));
       image.raw[2] = tb_fuse_code::encode(tb_fuse_code::header(count, 32'h0BAD_C0DE));
 
-      // Words 0 to 2 take five reads and the passes 2 x COUNT. Word 4 is read
-      // in both copies, a second time once COUNT reaches it, and the words of
-      // copy A that the passes read are not read again.
-      reads = 5 + 2 * count + 2 + ((count <= 2) ? 2 : (count == 3) ? 1 : 0) + (HALF - 7) -
-          ((count == 5) ? 1 : 0);
+      // Words 0 to 2 take five reads and the passes 2 x COUNT. The words from
+      // 4 to the end of the passes are read again as the scan reaches them,
+      // so the insertion at 4 and copy A from 7 on are read in full.
+      reads = 5 + 2 * count + 4 + (HALF - 7);
       image.load();
       if (image.fail || image.torn != 1 || image.insertions != 2 ||
           image.applied.size() != base.size() + later.size())
@@ -118,9 +117,15 @@ class tb_torn_tests extends tb_held_tests;
       if (image.reads != reads)
         log.error($sformatf("%s: %0d reads, expected %0d", what, image.reads, reads));
       if (image.read_map[4] != 1 + ((count >= 2) ? 1 : 0) ||
-          image.read_map[HALF+4] != 1 + ((count >= 2) ? 1 : 0) || image.read_map[5] != 1)
-        log.error($sformatf("%s: words 4 and 5 read %0d, %0d and %0d times", what,
-                            image.read_map[4], image.read_map[HALF+4], image.read_map[5]));
+          image.read_map[HALF+4] != 1 + ((count >= 2) ? 1 : 0) ||
+          image.read_map[5] != 1 + ((count >= 3) ? 1 : 0) ||
+          image.read_map[HALF+5] != ((count >= 3) ? 1 : 0))
+        log.error($sformatf("%s: words 4 and 5 read %0d, %0d, %0d and %0d times", what,
+                            image.read_map[4], image.read_map[HALF+4], image.read_map[5],
+                            image.read_map[HALF+5]));
+      if (image.torn_reads != ((count >= 2) ? 2 * (count - 1) : 0))
+        log.error($sformatf("%s: %0d reads allowed after the torn header", what,
+                            image.torn_reads));
 
       // The same header in copy B as well is a failed load
       image.raw[HALF+2] = image.raw[2];
@@ -199,9 +204,9 @@ class tb_torn_tests extends tb_held_tests;
     if (env.vif.repair_fail !== 1'b0 || reference.fail)
       log.error($sformatf("%s: repair_fail %b, reference fail %0b", what, env.vif.repair_fail,
                           reference.fail));
-    if (die.reads > FUSE_WORDS + 2 * reference.torn)
+    if (die.reads > FUSE_WORDS + reference.torn_reads)
       log.error($sformatf("%s: %0d reads, bound %0d with %0d torn headers", what, die.reads,
-                          FUSE_WORDS + 2 * reference.torn, reference.torn));
+                          FUSE_WORDS + reference.torn_reads, reference.torn));
     if (reach && reference.torn != 1)
       log.error($sformatf("%s: the torn word reaches the later insertion, reference finds %0d torn",
                           what, reference.torn));

@@ -225,11 +225,13 @@ package tb_fuse_pkg;
     int          bad        [    2];
     int          next_free;
     int          torn;
+    int          torn_reads;  // reads that the torn headers add at most
     logic [63:0] view       [WORDS];
     bit          seen       [WORDS];
 
     // A word is read once per load, so it is counted once, except where the
-    // scan goes back after a torn header and seen[] is cleared for it.
+    // scan goes back after a torn header and seen[] is cleared for it. Every
+    // read is counted, as ERRORS and LOAD_INFO do.
     function word_state_e fetch(int copy, int index, output logic [55:0] data);
       word_state_e result;
       result = fuse_code::decode(view[copy*HALF+index], data);
@@ -302,6 +304,7 @@ package tb_fuse_pkg;
       bad        = '{0, 0};
       next_free  = 0;
       torn       = 0;
+      torn_reads = 0;
       index      = 0;
       foreach (seen[i]) seen[i] = 0;
       while (index < HALF && !fail) begin
@@ -363,14 +366,16 @@ package tb_fuse_pkg;
         if (fail) break;
 
         // Torn header: back to the first word of the first pass that is not
-        // skippable, which is then read again in both copies.
+        // skippable. The words from there to the end of the passes are read
+        // again in either copy as the scan reaches them.
         if (blank_b) begin
           torn++;
-          index = resume;
-          if (index < HALF) begin
-            seen[index]      = 0;
-            seen[HALF+index] = 0;
+          for (int j = resume; j <= index + int'(first[46:41]); j++) begin
+            seen[j]      = 0;
+            seen[HALF+j] = 0;
+            torn_reads += 2;
           end
+          index = resume;
           continue;
         end
         fail = 1;
@@ -1387,9 +1392,9 @@ package tb_fuse_pkg;
         end
         state.reads = 0;
         load_and_check($sformatf("header errors %0d", run), expect_load);
-        check(state.reads <= WORDS + 2 * expect_load.torn, $sformatf(
-              "header errors %0d: %0d words read, array %0d, %0d torn headers", run, state.reads,
-              WORDS, expect_load.torn));
+        check(state.reads <= WORDS + expect_load.torn_reads, $sformatf(
+              "header errors %0d: %0d words read, array %0d, %0d more after torn headers", run,
+              state.reads, WORDS, expect_load.torn_reads));
         if (vif.load_fail) begin
           flagged++;
           check(chains.received == 0, $sformatf(
@@ -1500,8 +1505,8 @@ package tb_fuse_pkg;
       group_records(0, 2, used, torn);
       group_records(0, 4, used, later);
 
-      // COUNT 3 reaches the header at word 4, which is read again in both
-      // copies; word 5 of copy A is kept from the torn passes.
+      // From COUNT 2 the passes reach the header at word 4, and the words
+      // from there to the end of the passes are read again.
       for (int count = 1; count <= 4; count++) begin
         image = new();
         void'(image.add(base, 0));
@@ -1513,11 +1518,9 @@ package tb_fuse_pkg;
         expect_load.view = image.raw;
         expect_load.run();
         // Reads: word 0 in both copies and 1 in A, both copies of word 2,
-        // both passes over words 3 to 2 + count, then the insertion at 4
-        // where the scan went back or after the pass, and copy A to the end.
-        if (count == 1) reads = 3 + 2 + 2 * 1 + 2 + 2 + (HALF - 7);
-        else reads = 3 + 2 + 2 * count + 2 + (count >= 4 ? 0 : 1) + (count >= 3 ? 0 : 1) +
-            (HALF - 7);
+        // both passes over words 3 to 2 + count, then the insertion at 4 in
+        // full, and copy A to the end.
+        reads = 3 + 2 + 2 * count + 2 + 2 + (HALF - 7);
         check(!expect_load.fail && expect_load.insertions == 2 && expect_load.torn == 1,
               $sformatf("COUNT %0d: fail %0b, %0d insertions, %0d torn", count, expect_load.fail,
                         expect_load.insertions, expect_load.torn));
@@ -1527,6 +1530,9 @@ package tb_fuse_pkg;
               "COUNT %0d: %0d reads, expected %0d", count, expect_load.words_read, reads));
         check(expect_load.next_free == 7, $sformatf(
               "COUNT %0d: next free word %0d", count, expect_load.next_free));
+        check(expect_load.torn_reads == ((count >= 2) ? 2 * (count - 1) : 0), $sformatf(
+              "COUNT %0d: %0d reads allowed after the torn header", count,
+              expect_load.torn_reads));
       end
 
       // Copy B's header word not blank: the load fails
@@ -1670,9 +1676,9 @@ package tb_fuse_pkg;
             load_and_check({what, ", later run"}, expect_load);
             check(!vif.load_fail && !expect_load.fail, $sformatf(
                   "%s: load_fail %0b, reference fail %0b", what, vif.load_fail, expect_load.fail));
-            check(state.reads <= WORDS + 2 * expect_load.torn, $sformatf(
+            check(state.reads <= WORDS + expect_load.torn_reads, $sformatf(
                   "%s: %0d reads, bound %0d with %0d torn headers", what, state.reads,
-                  WORDS + 2 * expect_load.torn, expect_load.torn));
+                  WORDS + expect_load.torn_reads, expect_load.torn));
             if (reach)
               check(expect_load.torn == 1, $sformatf(
                     "%s: torn word reaches the later insertion, reference finds %0d torn", what,

@@ -273,13 +273,15 @@ check, or a weakness found by a probe or by reasoning.
     word, so its insertion is skipped without a flag. The load rules hold
     for up to four bit errors. With three or four errors in both copies of a
     header the load fails and no repair is applied.
-15. A programming run cut while copy A's header is burned can leave a
-    header whose partial COUNT, after a miscorrection, reaches a later run's
-    insertion. The load rules now go on at the later insertion's header, but
-    the loader as it stands fails the load although that insertion is
-    intact. `fuse_torn_header` on both builds and the unit runs
-    `fuse_small` and `fuse_large` reach the case and are listed in
-    `dv/known_failures.list`.
+15. A programming run cut while copy A's header is burned leaves a torn
+    header, whose partial COUNT can reach a later run's insertion after a
+    miscorrection. The load goes on at that insertion's header and reads
+    the words from there to the end of the torn passes again, so its
+    power-up time is not bounded by the figure of a full image. A torn
+    header whose copy B header word or data words also have bit errors
+    still fails the load. `fuse_torn_header` reaches the later insertion at
+    one cut point per build, under a searched burn order, and the unit runs
+    `fuse_small` and `fuse_large` at two and four.
 16. A full fuse image holds 62 records in the large build and 14 in the
     small build, so at most that many memories are repaired at power-up.
     The power-up figure is for a full image.

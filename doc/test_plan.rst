@@ -432,8 +432,9 @@ by the test from 1 to 150. A burn takes a set-up time and a time per blown
 bit, both set by the test. Chosen bits can fail to blow or read inverted, and
 a burn can be cut after a given number of its bits, after which the test
 resets the design. A burn blows its bits lowest first unless the test sets
-another order of the 64 bit positions. A burn of a word that already holds a blown bit, an
-address outside the array and a read and burn in one request fail the run.
+another order of the 64 bit positions. A burn of a word that already holds
+a blown bit, an address outside the array and a read and burn in one request
+fail the run.
 
 Expected values come from the testbench's own image builder and loader
 (``tb_fuse_image``), written from the Interface Specification, sections
@@ -444,8 +445,8 @@ failure flag, the ERRORS and LOAD_INFO counters, the first free word and the
 number of reads of every word. After a torn header the loader goes back to
 the first word of the first pass that is not skippable, and it reads the
 words from there to the last word of the passes again as the scan reaches
-them. ERRORS and the words read of LOAD_INFO count every read. After each load the test compares
-all of these with the design.
+them. ERRORS and the words read of LOAD_INFO count every read. After each
+load the test compares all of these with the design.
 
 After a programming run the test checks the whole array. Words outside the
 new insertion are unchanged, both copies of the insertion are equal and clean

@@ -1635,7 +1635,7 @@ package tb_fuse_pkg;
             string what;
             bit    reach;
             what = $sformatf("%s, copy %s header cut after %0d of %0d bits", order_names[o],
-                             copy ? "B" : "A", bits, $countones(header));
+                             (copy == 1) ? "B" : "A", bits, $countones(header));
             image = new();
             void'(image.add(base));
             image.install();

@@ -83,6 +83,61 @@ for each build unless the table says otherwise.
      - ``tb_ram``
      - ``sw_ram_sp``, ``sw_ram_1r1w`` and the SRAM macro models
 
+1.1 Top-Level Test Classes
+--------------------------
+
+The top-level tests are tasks of test group classes. Every group extends the
+base class ``tb_test_base``, which holds the environment handles and the steps
+that more than one group uses, and a step used by one group only is kept in
+that group. The registry ``tb_test_registry`` maps each test name to its
+group, builds that group once and hands it the name. A name that no group owns
+fails the run with an error, and a group also fails a name that it does not
+own. Each class is placed in a file of its own name in ``dv/tb``.
+
+The table lists the base class and the groups.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class
+     - Content
+   * - ``tb_test_base``
+     - Environment handles, bring-up, chain lengths and banks, pattern
+       traffic, TAP mailbox access, in-system source runs, BIST and fuse
+       register access, and response path checks
+   * - ``tb_scan_tests``
+     - Model self-check, streaming, compare mode, join and leave, false sync,
+       time-outs, overrun, design review cases, bank errors, random traffic,
+       the bit-error campaign and bus efficiency
+   * - ``tb_tap_tests``
+     - IDCODE, SIB paths, configuration and readback over the TAP, TCK
+       rates, TAP and APB4 on one register, and the resets
+   * - ``tb_src_tests``
+     - In-system source fetch, refetch, errors, 4 KiB crossings, reset, mode
+       switch and hold
+   * - ``tb_mem_tests``
+     - Memory test, repair and the memory repair campaign
+   * - ``tb_fuse_tests``
+     - Fuse load, error correction, programming, merge and power-up repair
+   * - ``tb_guard_tests``
+     - Hunt limit, TRST guard, source length refetch, abort and handover,
+       and reset release at any phase
+   * - ``tb_resp_tests``
+     - Capture window, response window and record queue
+   * - ``tb_cover_tests``
+     - Races at the register port and framer corners
+   * - ``tb_held_tests``
+     - Frames held during a provisional frame
+
+A new group takes one class file, one include line in ``sw_tb_pkg`` and one
+entry with its test names in the registry. Each run builds exactly one group
+object, right after the environment and before the TAP reset is released.
+Every object built takes its seed from the random state of its thread, so an
+extra object built there would change what ``randomize()`` and ``$urandom``
+draw later in that thread (the random traffic knobs and the TAP scan
+prefixes).
+
 2 Features and Tests
 ====================
 
@@ -442,10 +497,10 @@ Expected values come from the testbench's own image builder and loader
 records of each insertion. The loader runs the load rules on the array as the
 eFuse model returns it and gives the repair port of every memory, the
 failure flag, the ERRORS and LOAD_INFO counters, the first free word and the
-number of reads of every word. After a torn header the loader goes back to
-the first word of the first pass that is not skippable, and it reads the
-words from there to the last word of the passes again as the scan reaches
-them. ERRORS and the words read of LOAD_INFO count every read. After each
+number of reads of every word. A pass stops and misses at a blank word or
+a word that is not skippable. After a torn header the loader goes back to
+the word at which the first pass stopped and reads it again. ERRORS and the
+words read of LOAD_INFO count every read. After each
 load the test compares all of these with the design.
 
 After a programming run the test checks the whole array. Words outside the
@@ -520,8 +575,8 @@ The table lists the tests. Each runs on both builds with seed 1.
        to 5 and a wrong CRC over one data word, an insertion at words 4 to
        6, and the same header in copy B as well
      - Both good insertions applied, the reads of every word as worked out
-       by hand, words 4 to the end of the passes read again, and a failed
-       load where copy B holds the header
+       by hand, both passes stopped at word 4 and word 4 read again in both
+       copies, and a failed load where copy B holds the header
    * - ``fuse_torn_header``
      - A run of new records of one group cut after every bit of copy A's
        header burn and of copy B's, lowest bit first, then a run with the
@@ -530,8 +585,7 @@ The table lists the tests. Each runs on both builds with seed 1.
        highest bit first and random orders that has one
      - Every load matches the reference, no ``repair_fail``, every spare of
        the three runs at its repair port, at most the array's word count
-       read plus two for every word from the word at which the scan goes on
-       to the end of the torn header's passes
+       read plus two for each torn header
    * - ``powerup``
      - A full image of one record in each of 2 x (H - 1) memories at read
        latency 150, with copy A clean and with copy A uncorrectable in

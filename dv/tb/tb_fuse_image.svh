@@ -204,22 +204,26 @@ class tb_fuse_image;
   endfunction
 
   // Data words behind the header at index, each from the preferred copy or
-  // from the other where it is uncorrectable. first_kept is the first of them
-  // that is not skippable, or the word after the pass.
+  // from the other where it is uncorrectable. The pass misses and stops at
+  // a blank word or one that is not skippable, which no data word of an
+  // intact insertion is. stop is that word, or the word after the pass.
   function bit take_pass(int prefer, int header_index, bit [55:0] header,
                          output tb_fuse_record_t records[$], output bit crc_ok,
-                         output int first_kept);
+                         output int stop);
     bit [55:0] words[$];
     records.delete();
     crc_ok = 0;
-    first_kept = header_index + 1 + tb_fuse_code::count_of(header);
+    stop = header_index + 1 + tb_fuse_code::count_of(header);
     for (int j = header_index + 1; j <= header_index + tb_fuse_code::count_of(header); j++) begin
       bit [55:0] data;
       if (take(prefer, j, data) == WORD_UNCORRECTABLE &&
           take(1 - prefer, j, data) == WORD_UNCORRECTABLE)
         return 0;
+      if (data == '0 || !tb_fuse_code::skippable(data)) begin
+        stop = j;
+        return 1;
+      end
       words.push_back(data);
-      if (!tb_fuse_code::skippable(data) && j < first_kept) first_kept = j;
       for (int slot = 0; slot < 2; slot++) begin
         bit [19:0] record = data[20*slot+:20];
         if (record[19]) records.push_back('{int'(record[18:11]), int'(record[10:9]),
@@ -327,12 +331,12 @@ class tb_fuse_image;
         continue;
       end
 
-      // Both missed under a torn header: the scan goes back to the first
-      // word of the first pass that is not skippable, and reads the words
-      // from there to the end of the passes again as it reaches them
+      // Both missed under a torn header: the scan goes back to the word at
+      // which the first pass stopped and reads it again, or goes on after
+      // the pass
       if (blank_b) begin
         torn++;
-        for (int j = resume; j <= i + tb_fuse_code::count_of(first_header); j++) forget(j);
+        if (resume <= i + tb_fuse_code::count_of(first_header)) forget(resume);
         i = resume;
         continue;
       end

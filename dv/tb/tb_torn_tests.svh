@@ -2,7 +2,8 @@
 // tb_torn_tests.svh : fuse loads after a torn header word
 // ============================================================================
 
-class tb_torn_tests extends tb_held_tests;
+// A group of its own that builds on the fuse group's loads, checks and runs
+class tb_torn_tests extends tb_fuse_tests;
 
   function new(tb_env env);
     super.new(env);
@@ -105,10 +106,9 @@ class tb_torn_tests extends tb_held_tests;
       void'(image.add_insertion(later));
       image.raw[2] = tb_fuse_code::encode(tb_fuse_code::header(count, 32'h0BAD_C0DE));
 
-      // Words 0 to 2 take five reads and the passes 2 x COUNT. The words from
-      // 4 to the end of the passes are read again as the scan reaches them,
-      // so the insertion at 4 and copy A from 7 on are read in full.
-      reads = 5 + 2 * count + 4 + (HALF - 7);
+      // Words 0 to 2 take five reads. Both passes read word 3, and from
+      // COUNT 2 they stop at word 4, which is read again in both copies.
+      reads = 5 + 2 + ((count >= 2) ? 2 : 0) + 4 + (HALF - 7);
       image.load();
       if (image.fail || image.torn != 1 || image.insertions != 2 ||
           image.applied.size() != base.size() + later.size())
@@ -118,12 +118,11 @@ class tb_torn_tests extends tb_held_tests;
         log.error($sformatf("%s: %0d reads, expected %0d", what, image.reads, reads));
       if (image.read_map[4] != 1 + ((count >= 2) ? 1 : 0) ||
           image.read_map[HALF+4] != 1 + ((count >= 2) ? 1 : 0) ||
-          image.read_map[5] != 1 + ((count >= 3) ? 1 : 0) ||
-          image.read_map[HALF+5] != ((count >= 3) ? 1 : 0))
+          image.read_map[5] != 1 || image.read_map[HALF+5] != 0)
         log.error($sformatf("%s: words 4 and 5 read %0d, %0d, %0d and %0d times", what,
                             image.read_map[4], image.read_map[HALF+4], image.read_map[5],
                             image.read_map[HALF+5]));
-      if (image.torn_reads != ((count >= 2) ? 2 * (count - 1) : 0))
+      if (image.torn_reads != ((count >= 2) ? 2 : 0))
         log.error($sformatf("%s: %0d reads allowed after the torn header", what,
                             image.torn_reads));
 

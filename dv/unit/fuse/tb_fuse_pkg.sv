@@ -251,13 +251,20 @@ package tb_fuse_pkg;
       return fetch(1 - prefer, index, data) != WORD_BAD;
     endfunction
 
+    // A pass misses and stops at a blank word or one that is not skippable,
+    // as no data word of an intact insertion reads so; stop is that word
     function bit pass(int prefer, int index, int count, logic [31:0] crc_value,
-                      ref logic [55:0] words[$]);
+                      ref logic [55:0] words[$], output int stop);
       logic [55:0] data;
       words.delete();
+      stop = -1;
       for (int j = 1; j <= count; j++) begin
         if (!pick(prefer, index + j, data)) begin
           fail = 1;
+          return 0;
+        end
+        if (data == 0 || !fuse_code::skippable(data)) begin
+          stop = index + j;
           return 0;
         end
         words.push_back(data);
@@ -294,6 +301,7 @@ package tb_fuse_pkg;
       bit          blank_b;
       bit          b_first;
       int          resume;
+      int          stop;
       applied.delete();
       fail       = 0;
       insertions = 0;
@@ -345,37 +353,31 @@ package tb_fuse_pkg;
         b_first = !valid_a || (valid_b && header_b[46:41] < header_a[46:41]);
         first   = b_first ? header_b : header_a;
         second  = (valid_a && valid_b) ? (b_first ? header_a : header_b) : first;
-        if (pass(0, index, int'(first[46:41]), first[31:0], words)) begin
+        if (pass(0, index, int'(first[46:41]), first[31:0], words, resume)) begin
           accept(words, index, b_first);
           index += 1 + int'(first[46:41]);
           continue;
         end
         if (fail) break;
-        resume = index + 1 + int'(first[46:41]);
-        foreach (words[k]) begin
-          if (!fuse_code::skippable(words[k])) begin
-            resume = index + 1 + k;
-            break;
-          end
-        end
-        if (pass(1, index, int'(second[46:41]), second[31:0], words)) begin
+        if (pass(1, index, int'(second[46:41]), second[31:0], words, stop)) begin
           accept(words, index, 1);
           index += 1 + int'(second[46:41]);
           continue;
         end
         if (fail) break;
 
-        // Torn header: back to the first word of the first pass that is not
-        // skippable. The words from there to the end of the passes are read
-        // again in either copy as the scan reaches them.
+        // Torn header: back to the word at which the first pass stopped,
+        // which is read again, or on after the pass
         if (blank_b) begin
           torn++;
-          for (int j = resume; j <= index + int'(first[46:41]); j++) begin
-            seen[j]      = 0;
-            seen[HALF+j] = 0;
+          if (resume < 0) begin
+            index += 1 + int'(first[46:41]);
+          end else begin
+            seen[resume]      = 0;
+            seen[HALF+resume] = 0;
             torn_reads += 2;
+            index = resume;
           end
-          index = resume;
           continue;
         end
         fail = 1;
@@ -1505,8 +1507,8 @@ package tb_fuse_pkg;
       group_records(0, 2, used, torn);
       group_records(0, 4, used, later);
 
-      // From COUNT 2 the passes reach the header at word 4, and the words
-      // from there to the end of the passes are read again.
+      // From COUNT 2 both passes stop at the header at word 4, which is
+      // read again in both copies.
       for (int count = 1; count <= 4; count++) begin
         image = new();
         void'(image.add(base, 0));
@@ -1518,9 +1520,9 @@ package tb_fuse_pkg;
         expect_load.view = image.raw;
         expect_load.run();
         // Reads: word 0 in both copies and 1 in A, both copies of word 2,
-        // both passes over words 3 to 2 + count, then the insertion at 4 in
-        // full, and copy A to the end.
-        reads = 3 + 2 + 2 * count + 2 + 2 + (HALF - 7);
+        // both passes over word 3 and from COUNT 2 over word 4, then the
+        // insertion at 4 in full, and copy A to the end.
+        reads = 3 + 2 + 2 + ((count >= 2) ? 2 : 0) + 2 + 2 + (HALF - 7);
         check(!expect_load.fail && expect_load.insertions == 2 && expect_load.torn == 1,
               $sformatf("COUNT %0d: fail %0b, %0d insertions, %0d torn", count, expect_load.fail,
                         expect_load.insertions, expect_load.torn));
@@ -1530,7 +1532,7 @@ package tb_fuse_pkg;
               "COUNT %0d: %0d reads, expected %0d", count, expect_load.words_read, reads));
         check(expect_load.next_free == 7, $sformatf(
               "COUNT %0d: next free word %0d", count, expect_load.next_free));
-        check(expect_load.torn_reads == ((count >= 2) ? 2 * (count - 1) : 0), $sformatf(
+        check(expect_load.torn_reads == ((count >= 2) ? 2 : 0), $sformatf(
               "COUNT %0d: %0d reads allowed after the torn header", count,
               expect_load.torn_reads));
       end

@@ -276,8 +276,8 @@ check, or a weakness found by a probe or by reasoning.
 15. A programming run cut while copy A's header is burned leaves a torn
     header, whose partial COUNT can reach a later run's insertion after a
     miscorrection. The load goes on at that insertion's header and reads
-    the words from there to the end of the torn passes again, so its
-    power-up time is not bounded by the figure of a full image. A torn
+    it again in both copies, so each torn header adds two reads to the
+    power-up time. A torn
     header whose copy B header word or data words also have bit errors
     still fails the load. `fuse_torn_header` reaches the later insertion at
     one cut point per build, under a searched burn order, and the unit runs

@@ -277,16 +277,10 @@ check, or a weakness found by a probe or by reasoning.
     header, whose partial COUNT can reach a later run's insertion after a
     miscorrection. The load goes on at that insertion's header and reads
     it again in both copies, so each torn header adds two reads to the
-    power-up time. A torn
-    header whose copy B header word or data words also have bit errors
-    still fails the load. `fuse_torn_header` reaches the later insertion at
-    one cut point per build, under a searched burn order, and the unit runs
-    `fuse_small` and `fuse_large` at two and four. The loader as it stands
-    does not stop a pass at a blank word or a word that is not skippable,
-    so it reads more words than the load rules give. It applies the right
-    records, but `fuse_torn_header`, `fuse_weak_bits`, `fuse_small` and
-    `fuse_large` fail on their read counts and are listed in
-    `dv/known_failures.list`.
+    power-up time. A torn header whose copy B header word or data words
+    also have bit errors still fails the load. `fuse_torn_header` reaches
+    the later insertion at one cut point per build, under a searched burn
+    order, and the unit runs `fuse_small` and `fuse_large` at two and four.
 16. A full fuse image holds 62 records in the large build and 14 in the
     small build, so at most that many memories are repaired at power-up.
     The power-up figure is for a full image.

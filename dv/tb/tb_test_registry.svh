@@ -41,6 +41,11 @@ class tb_test_registry;
         return group;
       end
 
+      "fuse_torn_reference", "fuse_torn_header": begin
+        tb_torn_tests group = new(env);
+        return group;
+      end
+
       "hunt_limit_reached", "hunt_limit_within", "tap_trst_guard", "src_length_refetch",
       "src_abort_irq", "src_handover", "reset_rst_release", "reset_trst_release": begin
         tb_guard_tests group = new(env);

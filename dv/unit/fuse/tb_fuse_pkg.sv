@@ -224,10 +224,14 @@ package tb_fuse_pkg;
     int          corrected  [    2];
     int          bad        [    2];
     int          next_free;
+    int          torn;
+    int          torn_reads;  // reads that the torn headers add at most
     logic [63:0] view       [WORDS];
     bit          seen       [WORDS];
 
-    // Every word is read at most once in a load, so it is counted once.
+    // A word is read once per load, so it is counted once, except where the
+    // scan goes back after a torn header and seen[] is cleared for it. Every
+    // read is counted, as ERRORS and LOAD_INFO do.
     function word_state_e fetch(int copy, int index, output logic [55:0] data);
       word_state_e result;
       result = fuse_code::decode(view[copy*HALF+index], data);
@@ -247,13 +251,20 @@ package tb_fuse_pkg;
       return fetch(1 - prefer, index, data) != WORD_BAD;
     endfunction
 
+    // A pass misses and stops at a blank word or one that is not skippable,
+    // as no data word of an intact insertion reads so; stop is that word
     function bit pass(int prefer, int index, int count, logic [31:0] crc_value,
-                      ref logic [55:0] words[$]);
+                      ref logic [55:0] words[$], output int stop);
       logic [55:0] data;
       words.delete();
+      stop = -1;
       for (int j = 1; j <= count; j++) begin
         if (!pick(prefer, index + j, data)) begin
           fail = 1;
+          return 0;
+        end
+        if (data == 0 || !fuse_code::skippable(data)) begin
+          stop = index + j;
           return 0;
         end
         words.push_back(data);
@@ -289,7 +300,8 @@ package tb_fuse_pkg;
       bit          valid_b;
       bit          blank_b;
       bit          b_first;
-      bit          odd;
+      int          resume;
+      int          stop;
       applied.delete();
       fail       = 0;
       insertions = 0;
@@ -299,6 +311,8 @@ package tb_fuse_pkg;
       corrected  = '{0, 0};
       bad        = '{0, 0};
       next_free  = 0;
+      torn       = 0;
+      torn_reads = 0;
       index      = 0;
       foreach (seen[i]) seen[i] = 0;
       while (index < HALF && !fail) begin
@@ -339,22 +353,31 @@ package tb_fuse_pkg;
         b_first = !valid_a || (valid_b && header_b[46:41] < header_a[46:41]);
         first   = b_first ? header_b : header_a;
         second  = (valid_a && valid_b) ? (b_first ? header_a : header_b) : first;
-        if (pass(0, index, int'(first[46:41]), first[31:0], words)) begin
+        if (pass(0, index, int'(first[46:41]), first[31:0], words, resume)) begin
           accept(words, index, b_first);
           index += 1 + int'(first[46:41]);
           continue;
         end
         if (fail) break;
-        odd = 0;
-        foreach (words[k]) if (!fuse_code::skippable(words[k])) odd = 1;
-        if (pass(1, index, int'(second[46:41]), second[31:0], words)) begin
+        if (pass(1, index, int'(second[46:41]), second[31:0], words, stop)) begin
           accept(words, index, 1);
           index += 1 + int'(second[46:41]);
           continue;
         end
         if (fail) break;
-        if (blank_b && !odd) begin
-          index += 1 + int'(second[46:41]);
+
+        // Torn header: back to the word at which the first pass stopped,
+        // which is read again, or on after the pass
+        if (blank_b) begin
+          torn++;
+          if (resume < 0) begin
+            index += 1 + int'(first[46:41]);
+          end else begin
+            seen[resume]      = 0;
+            seen[HALF+resume] = 0;
+            torn_reads += 2;
+            index = resume;
+          end
           continue;
         end
         fail = 1;
@@ -1318,8 +1341,8 @@ package tb_fuse_pkg;
 
     // One header of a random image takes three or four flipped bits in both
     // copies, or in one copy only, and some data words take errors that
-    // leave them readable in one copy. The load must match the reference, read
-    // no word twice, and either restore every record of the clean image or
+    // leave them readable in one copy. The load must match the reference, keep
+    // to the read bound, and either restore every record of the clean image or
     // apply nothing and flag. A header damaged in one copy only must be
     // restored from the other.
     task test_header_errors(int runs);
@@ -1371,8 +1394,9 @@ package tb_fuse_pkg;
         end
         state.reads = 0;
         load_and_check($sformatf("header errors %0d", run), expect_load);
-        check(state.reads <= WORDS, $sformatf(
-              "header errors %0d: %0d words read, array %0d", run, state.reads, WORDS));
+        check(state.reads <= WORDS + expect_load.torn_reads, $sformatf(
+              "header errors %0d: %0d words read, array %0d, %0d more after torn headers", run,
+              state.reads, WORDS, expect_load.torn_reads));
         if (vif.load_fail) begin
           flagged++;
           check(chains.received == 0, $sformatf(
@@ -1394,6 +1418,295 @@ package tb_fuse_pkg;
       end
       $display("INFO header errors: %0d runs, %0d restored, %0d flagged", runs, restored, flagged);
       check(flagged > 0 && restored > 0, "header errors never flagged or never restored");
+      end_test();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Torn header words
+    // ------------------------------------------------------------------------
+
+    // Bits of word blown by a burn cut after `bits` of them, in burn order
+    static function logic [63:0] partial_burn(logic [63:0] word, int unsigned order[64], int bits);
+      logic [63:0] part;
+      int          blown;
+      part  = '0;
+      blown = 0;
+      for (int k = 0; k < 64 && blown < bits; k++) begin
+        if (word[order[k]]) begin
+          part[order[k]] = 1'b1;
+          blown++;
+        end
+      end
+      return part;
+    endfunction
+
+    // A torn word at header position `at` that decodes as a valid header
+    // whose COUNT goes past the `own` data words of its insertion
+    static function bit reaches(logic [63:0] word, int at, int own);
+      logic [55:0] data;
+      if (fuse_code::decode(word, data) == WORD_BAD) return 0;
+      return fuse_code::header_ok(data, at) && int'(data[46:41]) > own;
+    endfunction
+
+    static function int reaching_cuts(logic [63:0] word, int unsigned order[64], int at, int own);
+      int hits;
+      hits = 0;
+      for (int bits = 0; bits < $countones(word); bits++)
+      if (reaches(partial_burn(word, order, bits), at, own)) hits++;
+      return hits;
+    endfunction
+
+    function void lowest_first(output int unsigned order[64]);
+      foreach (order[k]) order[k] = k;
+    endfunction
+
+    function void random_order(output int unsigned order[64]);
+      int unsigned pool[$];
+      for (int b = 0; b < 64; b++) pool.push_back(b);
+      pool.shuffle();
+      foreach (order[k]) order[k] = pool[k];
+    endfunction
+
+    // Spares of one group, in the order that its chain streams them, so the
+    // insertion and its header do not depend on the collect timing
+    function void group_records(int group, int count, ref bit used[SPARES], ref rec_t records[$]);
+      records.delete();
+      while (records.size() < count) begin
+        rec_t r;
+        r     = random_record();
+        r.mem = group * MEMS_G + (r.mem % MEMS_G);
+        if (!used[r.mem*4+r.elem]) begin
+          used[r.mem*4+r.elem] = 1;
+          records.push_back(r);
+        end
+      end
+      records.sort() with (item.mem * 4 + item.elem);
+    endfunction
+
+    function logic [63:0] planned_header(rec_t records[$]);
+      logic [55:0] words[$];
+      image_builder::pack(records, words);
+      return fuse_code::encode(fuse_code::header_word(words.size(), fuse_code::crc(words)));
+    endfunction
+
+    // Scan rule 7 on images built by hand, against counts worked out here.
+    // Insertion 0 is one data word at words 0 to 1, the torn header sits at
+    // word 2 over one data word, and the next insertion is at words 4 to 6.
+    task test_torn_reference();
+      image_builder        image;
+      ref_load             expect_load;
+      rec_t                base        [$];
+      rec_t                torn        [$];
+      rec_t                later       [$];
+      rec_t                all         [$];
+      logic         [55:0] words       [$];
+      bit                  used        [SPARES];
+      int                  reads;
+      begin_test("torn_header_reference");
+      group_records(0, 2, used, base);
+      group_records(0, 2, used, torn);
+      group_records(0, 4, used, later);
+
+      // From COUNT 2 both passes stop at the header at word 4, which is
+      // read again in both copies.
+      for (int count = 1; count <= 4; count++) begin
+        image = new();
+        void'(image.add(base, 0));
+        image_builder::pack(torn, words);
+        image.put(3, words[0]);
+        void'(image.add(later, 4));
+        image.put(2, fuse_code::header_word(count, 32'h1234_5678), 1, 0);
+        expect_load = new();
+        expect_load.view = image.raw;
+        expect_load.run();
+        // Reads: word 0 in both copies and 1 in A, both copies of word 2,
+        // both passes over word 3 and from COUNT 2 over word 4, then the
+        // insertion at 4 in full, and copy A to the end.
+        reads = 3 + 2 + 2 + ((count >= 2) ? 2 : 0) + 2 + 2 + (HALF - 7);
+        check(!expect_load.fail && expect_load.insertions == 2 && expect_load.torn == 1,
+              $sformatf("COUNT %0d: fail %0b, %0d insertions, %0d torn", count, expect_load.fail,
+                        expect_load.insertions, expect_load.torn));
+        check(expect_load.applied.size() == base.size() + later.size(), $sformatf(
+              "COUNT %0d: %0d records applied", count, expect_load.applied.size()));
+        check(expect_load.words_read == reads, $sformatf(
+              "COUNT %0d: %0d reads, expected %0d", count, expect_load.words_read, reads));
+        check(expect_load.next_free == 7, $sformatf(
+              "COUNT %0d: next free word %0d", count, expect_load.next_free));
+        check(expect_load.torn_reads == ((count >= 2) ? 2 : 0), $sformatf(
+              "COUNT %0d: %0d reads allowed after the torn header", count,
+              expect_load.torn_reads));
+      end
+
+      // Copy B's header word not blank: the load fails
+      image.put(2, fuse_code::header_word(3, 32'h1234_5678), 0, 1);
+      expect_load = new();
+      expect_load.view = image.raw;
+      expect_load.run();
+      check(expect_load.fail && expect_load.applied.size() == 0 && expect_load.torn == 0,
+            "header word in both copies with a wrong CRC is not a load failure");
+
+      // The torn insertion's data word unreadable in copy A: copy B's stands in
+      image = new();
+      void'(image.add(base, 0));
+      image.put(3, words[0]);
+      void'(image.add(later, 4));
+      image.put(2, fuse_code::header_word(3, 32'h1234_5678), 1, 0);
+      image.raw[3] ^= 64'h3;
+      expect_load = new();
+      expect_load.view = image.raw;
+      expect_load.run();
+      check(!expect_load.fail && expect_load.insertions == 2 && expect_load.bad[0] == 1,
+            $sformatf("unreadable torn data word: fail %0b, %0d insertions, %0d bad in A",
+                      expect_load.fail, expect_load.insertions, expect_load.bad[0]));
+      end_test();
+    endtask
+
+    // A reset after each bit of the header burn of copy A and of copy B, in
+    // the burn orders below, then a run with the same spares and one more,
+    // then a load. One order is searched so that some cut leaves a torn word
+    // whose COUNT, after a miscorrection, reaches the later insertion.
+    task test_torn_header();
+      image_builder        image;
+      ref_load             expect_load;
+      rec_t                base        [$];
+      rec_t                extra       [$];
+      rec_t                more        [$];
+      rec_t                wanted      [$];
+      bit                  used        [SPARES];
+      int unsigned         orders      [$][64];
+      string               order_names [$];
+      int unsigned         order       [64];
+      logic         [63:0] header;
+      logic         [31:0] status;
+      int                  group;
+      int                  first;
+      int                  own;
+      int                  reached     [$];
+      int                  cases;
+      int                  torn_applied;
+      int                  tries;
+      bit                  err;
+      begin_test("torn_header_then_later_run");
+      group = $urandom_range(GROUPS - 1);
+
+      // Spares whose planned header reaches under lowest-first order
+      lowest_first(order);
+      for (tries = 0; tries < 400; tries++) begin
+        foreach (used[i]) used[i] = 0;
+        group_records(group, 2, used, base);
+        group_records(group, HALF > 8 ? 3 : 2, used, extra);
+        group_records(group, 1, used, more);
+        first = 1 + (base.size() + 1) / 2;
+        own   = (extra.size() + 1) / 2;
+        if (reaching_cuts(planned_header(extra), order, first, own) > 0) break;
+      end
+      $display("INFO torn header: %0d record sets tried for a lowest-first reach", tries + 1);
+
+      // The header word as the design writes it, from an uncut run
+      image = new();
+      void'(image.add(base));
+      image.install();
+      load_and_check("torn header, dry run base", expect_load);
+      foreach (extra[k]) chains.enable(extra[k]);
+      state.set_latency(3);
+      program_run(status);
+      // The packing order inside an insertion is not specified, so a header
+      // other than the planned one is only noted; the orders are searched on
+      // the word that was burned.
+      header = state.blown[first];
+      if (header != planned_header(extra))
+        $display("INFO torn header: dry run header 0x%016h, planned 0x%016h", header,
+                 planned_header(extra));
+
+      orders.push_back(order);
+      order_names.push_back("lowest bit first");
+      foreach (order[k]) order[k] = 63 - k;
+      orders.push_back(order);
+      order_names.push_back("highest bit first");
+      for (tries = 0; tries < 2000; tries++) begin
+        random_order(order);
+        if (reaching_cuts(header, order, first, own) > 0) break;
+      end
+      orders.push_back(order);
+      order_names.push_back($sformatf("random order %0d", tries + 1));
+
+      foreach (orders[o]) begin
+        reached.push_back(0);
+        for (int copy = 0; copy < 2; copy++) begin
+          for (int bits = 0; bits < $countones(header); bits++) begin
+            string what;
+            bit    reach;
+            what = $sformatf("%s, copy %s header cut after %0d of %0d bits", order_names[o],
+                             (copy == 1) ? "B" : "A", bits, $countones(header));
+            image = new();
+            void'(image.add(base));
+            image.install();
+            state.set_burn_order(orders[o]);
+            load_and_check({what, ", base"}, expect_load);
+            foreach (extra[k]) chains.enable(extra[k]);
+            state.set_latency(3);
+            state.arm_cut(2 * own + copy, bits);
+            write_reg(R_CTRL, 32'h2, err);
+            check(!err, {what, ": PROGRAM refused"});
+            begin
+              int waited;
+              waited = 0;
+              while (!vif.cut && waited < 100_000) begin
+                @(posedge vif.clk);
+                waited++;
+              end
+              check(vif.cut, {what, ": cut never reached"});
+            end
+
+            // The torn insertion is the last one, so its load never fails
+            load_and_check({what, ", after the cut"}, expect_load);
+            check(!expect_load.fail && (expect_load.applied.size() == base.size() ||
+                  expect_load.applied.size() == base.size() + extra.size()), $sformatf(
+                  "%s: reference applies %0d records, fail %0b", what,
+                  expect_load.applied.size(), expect_load.fail));
+            if (expect_load.applied.size() != base.size()) torn_applied++;
+            reach = copy == 0 && reaches(state.read_value(first), first, own);
+            if (reach) reached[o]++;
+
+            // Later run with the same spares and one more
+            foreach (extra[k]) chains.enable(extra[k]);
+            foreach (more[k]) chains.enable(more[k]);
+            program_run(status);
+            check(!status[ST_PROGRAM_FAIL] && !status[ST_FULL], $sformatf(
+                  "%s: later run STATUS 0x%08h", what, status));
+            state.reads = 0;
+            load_and_check({what, ", later run"}, expect_load);
+            check(!vif.load_fail && !expect_load.fail, $sformatf(
+                  "%s: load_fail %0b, reference fail %0b", what, vif.load_fail, expect_load.fail));
+            check(state.reads <= WORDS + expect_load.torn_reads, $sformatf(
+                  "%s: %0d reads, bound %0d with %0d torn headers", what, state.reads,
+                  WORDS + expect_load.torn_reads, expect_load.torn));
+            if (reach)
+              check(expect_load.torn == 1, $sformatf(
+                    "%s: torn word reaches the later insertion, reference finds %0d torn", what,
+                    expect_load.torn));
+            wanted.delete();
+            foreach (base[k]) wanted.push_back(base[k]);
+            foreach (extra[k]) wanted.push_back(extra[k]);
+            foreach (more[k]) wanted.push_back(more[k]);
+            foreach (wanted[k]) begin
+              int spare;
+              spare = wanted[k].mem * 4 + wanted[k].elem;
+              check(chains.enabled[spare] && chains.address[spare] ==
+                    (wanted[k].elem >= 2 ? (wanted[k].addr & 7) : wanted[k].addr), $sformatf(
+                    "%s: memory %0d spare %0d not restored", what, wanted[k].mem,
+                    wanted[k].elem));
+            end
+            cases++;
+          end
+        end
+        $display("INFO torn header, %s: %0d of %0d copy A cut points reach the later insertion",
+                 order_names[o], reached[o], $countones(header));
+      end
+      $display("INFO torn header: %0d cases, header word 0x%016h with %0d ones, %0d kept the torn insertion",
+               cases, header, $countones(header), torn_applied);
+      check(reached.sum() > 0, "no cut point reached the later insertion");
+      state.set_burn_order(orders[0]);
       end_test();
     endtask
 
@@ -1462,6 +1775,10 @@ package tb_fuse_pkg;
       else $display("INFO powerup_bound runs in the large build only");
       test_status_at_idle();
       test_program_again();
+      // Last, so the random draws of the tests above and of the power-up
+      // figure stay as they were
+      test_torn_reference();
+      test_torn_header();
     endtask
   endclass
 

@@ -36,7 +36,8 @@ The table lists the units and their modules.
    * - Unit
      - Modules
    * - Framer
-     - ``sw_framer``, ``sw_delin``, ``sw_frame_line``, ``sw_crc32c``
+     - ``sw_framer``, ``sw_frame_candidate``, ``sw_frame_tracker``,
+       ``sw_delin``, ``sw_frame_line``, ``sw_crc32c``
    * - Slot scheduler and sequencer
      - ``sw_slot_sched``, ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``,
        ``sw_seq_unload``
@@ -149,7 +150,14 @@ The framer delays beats by the sync and header length plus a few cycles, so
 the descriptor is known before the frame's first beat leaves it, and the
 payload length is known before the first payload beat leaves it.
 
-The framer holds two trackers (``sw_delin``) of one design. The primary
+The sync window, the three candidate stages that check every beat as the
+end of a header, the HUNT window compare and the idle check sit in
+``sw_frame_candidate``. The lock state, the adopted record, the open pattern
+and the bank use stay in ``sw_framer``.
+
+The framer holds two trackers (``sw_frame_tracker``) of one design. Each
+holds a delineator (``sw_delin``), the HUNT window gate of its header check
+and its adopted record. The primary
 tracker follows the lock state, and the second tracker hunts only while a
 provisional frame runs. When a provisional frame fails, the two swap roles,
 so the tracker that found the adopted frame goes on as primary without its

@@ -30,7 +30,8 @@ for each build unless the table says otherwise.
      - Design modules under test
    * - ``framer``
      - ``tb_framer``
-     - ``sw_framer``, ``sw_delin``, ``sw_frame_line``, ``sw_crc32c``
+     - ``sw_framer``, ``sw_frame_candidate``, ``sw_frame_tracker``,
+       ``sw_delin``, ``sw_frame_line``, ``sw_crc32c``
    * - ``framer_stress``
      - ``tb_framer``
      - The same, with only held adoptions back to back (6 and 24 rounds),

@@ -13,6 +13,8 @@ rtl/common/sw_tree_fanout.sv
 rtl/common/sw_tree_merge.sv
 rtl/framer/sw_crc32c.sv
 rtl/framer/sw_delin.sv
+rtl/framer/sw_frame_candidate.sv
+rtl/framer/sw_frame_tracker.sv
 rtl/framer/sw_frame_line.sv
 rtl/framer/sw_framer.sv
 rtl/sched/sw_slot_sched.sv

@@ -45,15 +45,15 @@ full: abc bmc3
 payload_noise: abc bmc3
 
 [script]
-prove: read_slang -D FORMAL -D SYNTHESIS -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
-cover: read_slang -D FORMAL -D SYNTHESIS -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
-crc: read_slang -D FORMAL -D SYNTHESIS -G CRC_LEMMA=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
-payload: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
-payload_noise: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
-cover_payload: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
-crc_payload: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=256 -G CRC_LEMMA=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
-cover_crc: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_LEMMA=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
-full: read_slang -D FORMAL -D SYNTHESIS --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
+prove: read_slang -D FORMAL -D SYNTHESIS -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_candidate.sv sw_frame_tracker.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
+cover: read_slang -D FORMAL -D SYNTHESIS -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_candidate.sv sw_frame_tracker.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
+crc: read_slang -D FORMAL -D SYNTHESIS -G CRC_LEMMA=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_candidate.sv sw_frame_tracker.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
+payload: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_candidate.sv sw_frame_tracker.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
+payload_noise: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_candidate.sv sw_frame_tracker.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
+cover_payload: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_CUT=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_candidate.sv sw_frame_tracker.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
+crc_payload: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=256 -G CRC_LEMMA=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_candidate.sv sw_frame_tracker.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
+cover_crc: read_slang -D FORMAL -D SYNTHESIS -G PAYLOAD_MAX_BITS=64 -G FIXED_PLEN=64 -G CRC_LEMMA=1 --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_candidate.sv sw_frame_tracker.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
+full: read_slang -D FORMAL -D SYNTHESIS --top sw_framer_relock sw_pkg.sv sw_build_pkg_formal.sv sw_crc32c.sv sw_delin.sv sw_frame_candidate.sv sw_frame_tracker.sv sw_frame_line.sv sw_framer.sv sw_framer_relock.sv
 prep -top sw_framer_relock
 prove: cutpoint w:u_framer.trk_crc_ok
 cover: cutpoint w:u_framer.trk_crc_ok
@@ -66,6 +66,8 @@ cover_payload: cutpoint w:u_framer.trk_crc_ok
 ../sw_build_pkg_formal.sv
 ../../rtl/framer/sw_crc32c.sv
 ../../rtl/framer/sw_delin.sv
+../../rtl/framer/sw_frame_candidate.sv
+../../rtl/framer/sw_frame_tracker.sv
 ../../rtl/framer/sw_frame_line.sv
 ../../rtl/framer/sw_framer.sv
 sw_framer_relock.sv

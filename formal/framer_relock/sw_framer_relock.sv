@@ -532,17 +532,17 @@ module sw_framer_relock #(
     always_ff @(posedge clk) begin
       if (CRC_LEMMA && rst_n) begin
         if (u_framer.trk_accept[t] && header_end_q[LOCK_LATENCY-2])
-          a_own_header : assert (u_framer.s3_header_q == header_history_q[LOCK_LATENCY-2]);
+          a_own_header : assert (u_framer.s3_header == header_history_q[LOCK_LATENCY-2]);
         if (own) begin
           a_own_remain : assert (legal_history_q[LOCK_LATENCY-2] &&
               (left_history_q[LOCK_LATENCY-2] != '0) &&
-              ((BITS_W + 1)'(u_framer.g_tracker[t].u_delin.remain_q) ==
+              ((BITS_W + 1)'(u_framer.g_tracker[t].u_tracker.u_delin.remain_q) ==
                left_history_q[LOCK_LATENCY-2]));
-          a_own_beat : assert (u_framer.s3_valid_q &&
-              (u_framer.s3_data_q == data_history_q[LOCK_LATENCY-2]));
-          a_own_field : assert (u_framer.g_tracker[t].u_delin.in_crc ==
+          a_own_beat : assert (u_framer.s3_valid &&
+              (u_framer.s3_data == data_history_q[LOCK_LATENCY-2]));
+          a_own_field : assert (u_framer.g_tracker[t].u_tracker.u_delin.in_crc ==
               (field_history_q[LOCK_LATENCY-2] == FIELD_CRC));
-          a_own_frame_crc : assert (u_framer.g_tracker[t].u_delin.crc_q ==
+          a_own_frame_crc : assert (u_framer.g_tracker[t].u_tracker.u_delin.crc_q ==
               crc_history_q[LOCK_LATENCY-2]);
         end
         if (own_frame_end[t]) a_own_frame_passes : assert (u_framer.trk_crc_ok[t]);
@@ -591,25 +591,25 @@ module sw_framer_relock #(
     assert property (@(posedge clk) disable iff (!rst_n)
       own_frame_q[t] && u_framer.trk_in_frame[t] |->
       legal_history_q[LOCK_LATENCY-2] && left_history_q[LOCK_LATENCY-2] != '0 &&
-      (BITS_W + 1)'(u_framer.g_tracker[t].u_delin.remain_q) == left_history_q[LOCK_LATENCY-2]);
+      (BITS_W + 1)'(u_framer.g_tracker[t].u_tracker.u_delin.remain_q) == left_history_q[LOCK_LATENCY-2]);
     a_own_frame_crc :
     assert property (@(posedge clk) disable iff (!rst_n)
       own_frame_q[t] && u_framer.trk_in_frame[t] |->
-      u_framer.g_tracker[t].u_delin.crc_q == crc_history_q[LOCK_LATENCY-2]);
+      u_framer.g_tracker[t].u_tracker.u_delin.crc_q == crc_history_q[LOCK_LATENCY-2]);
     a_own_frame_passes :
     assert property (@(posedge clk) disable iff (!rst_n) own_frame_end[t] |-> u_framer.trk_crc_ok[t]);
     a_own_header :
     assert property (@(posedge clk) disable iff (!rst_n)
       u_framer.trk_accept[t] && header_end_q[LOCK_LATENCY-2] |->
-      u_framer.s3_header_q == header_history_q[LOCK_LATENCY-2]);
+      u_framer.s3_header == header_history_q[LOCK_LATENCY-2]);
     a_own_beat :
     assert property (@(posedge clk) disable iff (!rst_n)
       own_frame_q[t] && u_framer.trk_in_frame[t] |->
-      u_framer.s3_valid_q && u_framer.s3_data_q == data_history_q[LOCK_LATENCY-2]);
+      u_framer.s3_valid && u_framer.s3_data == data_history_q[LOCK_LATENCY-2]);
     a_own_field :
     assert property (@(posedge clk) disable iff (!rst_n)
       own_frame_q[t] && u_framer.trk_in_frame[t] |->
-      u_framer.g_tracker[t].u_delin.in_crc == (field_history_q[LOCK_LATENCY-2] == FIELD_CRC));
+      u_framer.g_tracker[t].u_tracker.u_delin.in_crc == (field_history_q[LOCK_LATENCY-2] == FIELD_CRC));
   end
   a_relock :
   assert property (@(posedge clk) disable iff (!rst_n) checked |-> relocked);

@@ -31,15 +31,10 @@ module sw_framer #(
   localparam int unsigned W = CFG.bus_width;
   localparam int unsigned WORD_BEATS = 32 / W;
   localparam int unsigned WINDOW_BEATS = 2 * WORD_BEATS;
-  localparam int unsigned LOG_W = $clog2(W);
   localparam int unsigned PLEN_W = $clog2(CFG.packet_max) + 1;
   localparam int unsigned BODY_W = SW_COUNT_W + PLEN_W;
-  localparam int unsigned MUL_SPLIT = 7;
   localparam int unsigned FRESH_W = $clog2(WINDOW_BEATS);
   localparam logic [FRESH_W-1:0] PENDING_FULL = FRESH_W'(WINDOW_BEATS - 1);
-
-  // Sync and header plus CRC field, rounded up to whole beats
-  localparam logic [BODY_W:0] BODY_ROUND = (BODY_W + 1)'(32 + W - 1);
 
   typedef enum logic [1:0] {
     F_HUNT   = 2'd0,
@@ -59,160 +54,60 @@ module sw_framer #(
     logic [W-1:0] data;
   } entry_t;
 
-  // --------------------------------------------------------------------------
-  // Input register and sync window
-  // --------------------------------------------------------------------------
-
-  logic                    in_valid_q;
-  logic       [     W-1:0] in_data_q;
-  logic                    s1_valid_q;
-  logic       [      63:0] window_q;
-  logic       [      63:0] window_next;
-  // Only the bank field is read
-  /* verilator lint_off UNUSEDSIGNAL */
-  sw_header_t              next_header;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [PLEN_W-1:0] plen_q;
-
-  // The packet width and the count limit are read a cycle early, to keep the
-  // bank registers off the multiply and the header check. The width is picked
-  // by the bank of the header that the window will hold. A bank write clears
-  // VALID, which returns only after a commit and validation, long after the
-  // header check has seen it low, so a stale value is never used.
-  assign window_next = {in_data_q, window_q[63:W]};
-  assign next_header = window_next[63:32];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid_q <= 1'b0;
-      in_data_q  <= '0;
-      s1_valid_q <= 1'b0;
-      window_q   <= '0;
-      plen_q     <= '0;
-    end else begin
-      in_valid_q <= in_valid;
-      in_data_q  <= in_data;
-      s1_valid_q <= in_valid_q;
-      if (in_valid_q) begin
-        window_q <= window_next;
-        plen_q   <= bank[next_header.bank].plen;
-      end
-    end
-  end
+  fstate_e        fstate_q;
+  fstate_e        fstate_d;
+  logic           prim_q;
+  logic           ref_valid_q;
+  logic    [ 7:0] ref_seq_q;
+  logic           pattern_open_q;
+  logic           pattern_bank_q;
+  logic           hunt_expired_q;
+  logic    [23:0] hunt_count_q;
 
   // --------------------------------------------------------------------------
-  // Candidate pipeline
+  // Sync window and candidate pipeline
   // --------------------------------------------------------------------------
 
-  // Every beat is treated as the last header beat of a candidate. The sync
-  // compare, HCRC, header CRC and payload length are worked out ahead of the
-  // trackers, so the multiply never stalls the stream.
+  logic                    frame_closed;
+  logic                    in_window;
+  logic                    s3_valid;
+  logic       [     W-1:0] s3_data;
+  logic                    s3_sync;
+  logic                    s3_header_ok;
+  sw_header_t              s3_header;
+  logic       [BODY_W-1:0] s3_body_beats;
+  logic       [      31:0] s3_header_crc;
+  logic                    input_empty;
 
-  sw_header_t                                   s1_header;
-  logic                                         s1_sync;
-  logic                                         s1_header_ok;
-  logic       [                     PLEN_W-1:0] s1_plen;
-  logic       [       SW_COUNT_W+MUL_SPLIT-1:0] s1_prod_lo;
-  logic       [SW_COUNT_W+PLEN_W-MUL_SPLIT-1:0] s1_prod_hi;
-
-  assign s1_header    = window_q[63:32];
-  assign s1_sync      = (window_q[31:0] == SW_SYNC_WORD);
-  assign s1_header_ok = !s1_header.reserved && (sw_hcrc8(window_q[63:32]) == s1_header.hcrc);
-  assign s1_plen      = plen_q;
-  assign s1_prod_lo   = s1_header.count * s1_plen[MUL_SPLIT-1:0];
-  assign s1_prod_hi   = s1_header.count * s1_plen[PLEN_W-1:MUL_SPLIT];
-
-  logic                                         s2_valid_q;
-  logic       [                          W-1:0] s2_data_q;
-  logic                                         s2_sync_q;
-  logic                                         s2_header_ok_q;
-  sw_header_t                                   s2_header_q;
-  logic       [       SW_COUNT_W+MUL_SPLIT-1:0] s2_prod_lo_q;
-  logic       [SW_COUNT_W+PLEN_W-MUL_SPLIT-1:0] s2_prod_hi_q;
-  logic       [                       BODY_W:0] s2_sum;
-  logic       [                     BODY_W-1:0] s2_body_beats;
-  logic       [                           31:0] s2_header_crc;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid_q     <= 1'b0;
-      s2_data_q      <= '0;
-      s2_sync_q      <= 1'b0;
-      s2_header_ok_q <= 1'b0;
-      s2_header_q    <= '0;
-      s2_prod_lo_q   <= '0;
-      s2_prod_hi_q   <= '0;
-    end else begin
-      s2_valid_q     <= s1_valid_q;
-      s2_data_q      <= window_q[63-:W];
-      s2_sync_q      <= s1_sync;
-      s2_header_ok_q <= s1_header_ok;
-      s2_header_q    <= s1_header;
-      s2_prod_lo_q   <= s1_prod_lo;
-      s2_prod_hi_q   <= s1_prod_hi;
-    end
-  end
-
-  // Body beats = ceil(COUNT x P / W) + CRC beats
-  assign s2_sum = ((BODY_W + 1)'(s2_prod_hi_q) << MUL_SPLIT) + (BODY_W + 1)'(s2_prod_lo_q) +
-                  BODY_ROUND;
-  assign s2_body_beats = BODY_W'(s2_sum >> LOG_W);
-
-  sw_crc32c #(
-      .DATA_W(32)
-  ) u_header_crc (
-      .crc_in (SW_CRC32C_INIT),
-      .data   (s2_header_q),
-      .crc_out(s2_header_crc)
+  sw_frame_candidate #(
+      .CFG   (CFG),
+      .bank_t(bank_t)
+  ) u_candidate (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (in_valid),
+      .in_data      (in_data),
+      .bank         (bank),
+      .seq_window   (seq_window),
+      .ref_seq      (ref_seq_q),
+      .frame_closed (frame_closed),
+      .in_window    (in_window),
+      .s3_valid     (s3_valid),
+      .s3_data      (s3_data),
+      .s3_sync      (s3_sync),
+      .s3_header_ok (s3_header_ok),
+      .s3_header    (s3_header),
+      .s3_body_beats(s3_body_beats),
+      .s3_header_crc(s3_header_crc),
+      .empty        (input_empty)
   );
-
-  logic                    s3_valid_q;
-  logic       [     W-1:0] s3_data_q;
-  logic                    s3_sync_q;
-  logic                    s3_header_ok_q;
-  sw_header_t              s3_header_q;
-  logic       [BODY_W-1:0] s3_body_beats_q;
-  logic       [      31:0] s3_header_crc_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s3_valid_q      <= 1'b0;
-      s3_data_q       <= '0;
-      s3_sync_q       <= 1'b0;
-      s3_header_ok_q  <= 1'b0;
-      s3_header_q     <= '0;
-      s3_body_beats_q <= '0;
-      s3_header_crc_q <= '0;
-    end else begin
-      s3_valid_q      <= s2_valid_q;
-      s3_data_q       <= s2_data_q;
-      s3_sync_q       <= s2_sync_q;
-      s3_header_ok_q  <= s2_header_ok_q && (s2_header_q.count <= bank[s2_header_q.bank].limit);
-      s3_header_q     <= s2_header_q;
-      s3_body_beats_q <= s2_body_beats;
-      s3_header_crc_q <= s2_header_crc;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Trackers
   // --------------------------------------------------------------------------
 
-  fstate_e         fstate_q;
-  fstate_e         fstate_d;
-  logic            prim_q;
-  logic            ref_valid_q;
-  logic     [ 7:0] ref_seq_q;
-  logic            pattern_open_q;
-  logic            pattern_bank_q;
-  logic            hunt_expired_q;
-  logic     [23:0] hunt_count_q;
-
   logic            waived;
-  logic     [ 7:0] window_diff;
-  logic            in_window_q;
   logic            window_ok;
-  logic     [ 1:0] trk_header_ok;
   logic     [ 1:0] cmd_idle;
   logic     [ 1:0] cmd_shadow;
   logic     [ 1:0] cmd_boundary;
@@ -229,6 +124,9 @@ module sw_framer #(
   sw_kind_e        trk_body_kind     [2];
   logic     [ 1:0] trk_frame_end;
   logic     [ 1:0] trk_crc_ok;
+  fdesc_t   [ 1:0] trk_record;
+  logic     [ 1:0] trk_record_gap;
+  logic            adopt_waived;
 
   // The waiver ends in the cycle that lock returns, one cycle ahead of the
   // register, so that a boundary that fails in that cycle hunts under the
@@ -237,43 +135,34 @@ module sw_framer #(
 
   // The second tracker's header check always holds the HUNT window, also at
   // the boundary after a held frame, so that a held frame's missing count
-  // cannot wrap. A hunting tracker applies the same window itself. The
-  // compare is made from stage 2 to keep it off the accept path, which is
-  // safe because the reference frame never changes during a provisional
-  // frame or in the cycle before one starts.
-  assign window_diff = s2_header_q.seq - ref_seq_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) in_window_q <= 1'b0;
-    else in_window_q <= (window_diff != '0) && (window_diff <= seq_window);
-  end
-
-  assign window_ok = !ref_valid_q || waived || in_window_q;
+  // cannot wrap. A hunting tracker applies the same window itself.
+  assign window_ok = !ref_valid_q || waived || in_window;
 
   for (genvar t = 0; t < 2; t++) begin : g_tracker
-    assign trk_header_ok[t] = s3_header_ok_q && ((1'(t) == prim_q) || window_ok);
-
-    sw_delin #(
+    sw_frame_tracker #(
         .CFG          (CFG),
         .bank_t       (bank_t),
         .fdesc_t      (fdesc_t),
         .BODY_W       (BODY_W),
         .START_HUNTING(t == 0)
-    ) u_delin (
+    ) u_tracker (
         .clk          (clk),
         .rst_n        (rst_n),
-        .beat_valid   (s3_valid_q),
-        .beat_data    (s3_data_q),
-        .sync_match   (s3_sync_q),
-        .header_ok    (trk_header_ok[t]),
-        .header       (s3_header_q),
-        .header_crc   (s3_header_crc_q),
-        .body_beats   (s3_body_beats_q),
+        .beat_valid   (s3_valid),
+        .beat_data    (s3_data),
+        .sync_match   (s3_sync),
+        .header_ok    (s3_header_ok),
+        .primary      (1'(t) == prim_q),
+        .window_ok    (window_ok),
+        .header       (s3_header),
+        .header_crc   (s3_header_crc),
+        .body_beats   (s3_body_beats),
         .bank         (bank),
         .seq_window   (seq_window),
         .ref_valid    (ref_valid_q),
         .ref_seq      (ref_seq_q),
         .seq_waived   (waived),
+        .adopt_waived (adopt_waived),
         .pattern_open (pattern_open_q),
         .pattern_bank (pattern_bank_q),
         .cmd_idle     (cmd_idle[t]),
@@ -291,7 +180,9 @@ module sw_framer #(
         .body_beat    (trk_body_beat[t]),
         .body_kind    (trk_body_kind[t]),
         .frame_end    (trk_frame_end[t]),
-        .crc_ok       (trk_crc_ok[t])
+        .crc_ok       (trk_crc_ok[t]),
+        .record       (trk_record[t]),
+        .record_gap   (trk_record_gap[t])
     );
   end
 
@@ -380,7 +271,7 @@ module sw_framer #(
     lock_loss         = 1'b0;
     header_reject     = 1'b0;
 
-    if (s3_valid_q) begin
+    if (s3_valid) begin
       unique case (fstate_q)
         // A candidate that overlaps beats already sent with a failed
         // provisional frame cannot be delivered again, so it is adopted
@@ -493,56 +384,26 @@ module sw_framer #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= 1'b0;
-    end else if (s3_valid_q) begin
+    end else if (s3_valid) begin
       if ((fstate_q == F_PROV) && !p_frame_end && s_frame_end) held_q <= s_crc_ok;
       else if (p_frame_end || s_accept || s_boundary_fail) held_q <= 1'b0;
     end
   end
 
   // Adopted record. Its missing count runs from the reference frame, however
-  // the frame was found. Each tracker's record is formed when it accepts,
-  // which keeps the subtract off the path through the verdict. The reference
-  // frame does not change between the accept and the adoption, but the
-  // waiver can begin in between, so it is added again at the adoption.
-  function automatic fdesc_t adopted(fdesc_t frame, logic ref_valid, logic [7:0] ref_seq,
-                                     logic waiver);
-    adopted              = frame;
-    adopted.adopt        = 1'b1;
-    adopted.miss         = (ref_valid && !waiver) ? (frame.seq - ref_seq - SW_SEQ_W'(1'b1)) : '0;
-    adopted.miss_unknown = !ref_valid || waiver;
-  endfunction
+  // the frame was found. The waiver can begin between a tracker's accept and
+  // a held adoption, so it is added again here.
+  logic   adopt_record;
+  fdesc_t record_desc;
+  logic   record_gap;
 
-  fdesc_t [1:0] adopted_q;
-  logic   [1:0] adopted_gap_q;
-  logic         adopt_record;
-  fdesc_t       record_desc;
-  logic         record_gap;
-
-  for (genvar t = 0; t < 2; t++) begin : g_adopted
-    fdesc_t record;
-
-    assign record = adopted(trk_accept_desc[t], ref_valid_q, ref_seq_q, waived);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        adopted_q[t]     <= '0;
-        adopted_gap_q[t] <= 1'b0;
-      end else if (s3_valid_q && trk_accept[t]) begin
-        adopted_q[t]     <= record;
-        adopted_gap_q[t] <= record.miss_unknown || (record.miss != '0);
-      end else if (s3_valid_q && adopt_accept && waived) begin
-        adopted_q[t].miss         <= '0;
-        adopted_q[t].miss_unknown <= 1'b1;
-        adopted_gap_q[t]          <= 1'b1;
-      end
-    end
-  end
+  assign adopt_waived = s3_valid && adopt_accept && waived;
 
   assign adopt_record = adopt_done || held_adopt;
 
   always_comb begin
-    record_desc = held_adopt ? adopted_q[shadow] : adopted_q[prim_q];
-    record_gap  = held_adopt ? adopted_gap_q[shadow] : adopted_gap_q[prim_q];
+    record_desc = held_adopt ? trk_record[shadow] : trk_record[prim_q];
+    record_gap  = held_adopt ? trk_record_gap[shadow] : trk_record_gap[prim_q];
     if (held_adopt && waived) begin
       record_desc.miss         = '0;
       record_desc.miss_unknown = 1'b1;
@@ -618,7 +479,7 @@ module sw_framer #(
 
   always_comb begin
     push_entry      = '0;
-    push_entry.data = s3_data_q;
+    push_entry.data = s3_data;
     push_entry.bank = p_frame_desc.bank;
     if (deliver_accept) begin
       push_entry.keep = 1'b1;
@@ -638,7 +499,7 @@ module sw_framer #(
   // frame and are held back in the line
   always_comb begin
     pending_d = pending_q;
-    if (s3_valid_q) begin
+    if (s3_valid) begin
       if (deliver_accept || adopt_accept || p_body_beat) pending_d = '0;
       else if (pending_q != PENDING_FULL) pending_d = pending_q + FRESH_W'(1'b1);
     end
@@ -661,7 +522,7 @@ module sw_framer #(
   ) u_line (
       .clk           (clk),
       .rst_n         (rst_n),
-      .push          (s3_valid_q),
+      .push          (s3_valid),
       .push_keep     (push_entry.keep),
       .push_kind     (push_entry.kind),
       .push_eof      (push_entry.eof),
@@ -669,7 +530,7 @@ module sw_framer #(
       .push_adopt_rec(push_entry.adopt_rec),
       .push_bank     (push_entry.bank),
       .push_data     (push_entry.data),
-      .mark_window   (s3_valid_q && deliver_accept),
+      .mark_window   (s3_valid && deliver_accept),
       .pending       (pending_q),
       .deliver       (deliver_accept),
       .deliver_desc  (deliver_desc),
@@ -736,44 +597,8 @@ module sw_framer #(
   // Idle input
   // --------------------------------------------------------------------------
 
-  // Beats since the end of a frame whose bits can no longer start a sync
-  // word. Only a frame that ends in LOCKED, or a provisional frame that
-  // passes, clears the count, because a hunting tracker may still find a sync
-  // word that overlaps the end of any other frame.
-  localparam int unsigned SINCE_W = $clog2(2 * WORD_BEATS);
-  localparam logic [SINCE_W-1:0] SINCE_MAX = SINCE_W'(2 * WORD_BEATS - 1);
-
-  logic [   SINCE_W-1:0] since_end_q;
-  logic [WORD_BEATS-1:0] sync_begun;
-  logic [WORD_BEATS-1:0] sync_whole;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_end_q <= '0;
-    end else if (s3_valid_q) begin
-      if (p_frame_end && ((fstate_q == F_LOCKED) || ((fstate_q == F_PROV) && p_crc_ok))) begin
-        since_end_q <= '0;
-      end else if (since_end_q != SINCE_MAX) begin
-        since_end_q <= since_end_q + 1'b1;
-      end
-    end
-  end
-
-  // Newest beats that begin a sync word
-  assign sync_begun[0] = 1'b0;
-  for (genvar k = 1; k < WORD_BEATS; k++) begin : g_sync_begun
-    assign sync_begun[k] = (since_end_q >= SINCE_W'(k)) &&
-        (window_q[63-:k*W] == SW_SYNC_WORD[k*W-1:0]);
-  end
-
-  // A whole sync word followed by part of a header
-  for (genvar m = 0; m < WORD_BEATS; m++) begin : g_sync_whole
-    assign sync_whole[m] = (since_end_q >= SINCE_W'(WORD_BEATS + m)) &&
-        (window_q[63-m*W-:32] == SW_SYNC_WORD);
-  end
-
-  assign idle = !in_valid && !in_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
-      (in_use == '0) && (sync_begun == '0) && (sync_whole == '0);
+  assign frame_closed = p_frame_end && ((fstate_q == F_LOCKED) || ((fstate_q == F_PROV) && p_crc_ok));
+  assign idle         = input_empty && (in_use == '0);
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -785,7 +610,7 @@ module sw_framer #(
     deliver_accept |-> pending_q == PENDING_FULL);
   a_beats_only_delivered :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s3_valid_q && push_entry.keep |-> (fstate_q inside {F_PROV, F_LOCKED}) || deliver_accept);
+    s3_valid && push_entry.keep |-> (fstate_q inside {F_PROV, F_LOCKED}) || deliver_accept);
   a_shadow_only_provisional :
   assert property (@(posedge clk) disable iff (!rst_n) fstate_q != F_PROV |-> trk_idle[shadow]);
   a_accept_one_bank :
@@ -825,7 +650,7 @@ module sw_framer #(
   assert property (@(posedge clk) disable iff (!rst_n) held_q |-> fstate_q == F_PROV && !s_in_frame);
   a_held_cleared_at_verdict :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s3_valid_q && (fstate_q == F_PROV) && p_frame_end |=> !held_q);
+    s3_valid && (fstate_q == F_PROV) && p_frame_end |=> !held_q);
   a_held_adopt_at_failure :
   assert property (@(posedge clk) disable iff (!rst_n)
     held_adopt |-> (fstate_q == F_PROV) && p_frame_end && !p_crc_ok && (held_q || s_passed));
@@ -837,7 +662,7 @@ module sw_framer #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) chk_adopt_waived_q <= 1'b0;
-    else if (s3_valid_q && adopt_accept) chk_adopt_waived_q <= waived;
+    else if (s3_valid && adopt_accept) chk_adopt_waived_q <= waived;
   end
 
   a_record_from_reference :
@@ -852,8 +677,8 @@ module sw_framer #(
     (record_desc.miss == '0) || (record_desc.miss < seq_window));
   a_second_tracker_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s3_valid_q && s_accept && ref_valid_q && !waived |->
-    (s3_header_q.seq - ref_seq_q) inside {[8'd1 : seq_window]});
+    s3_valid && s_accept && ref_valid_q && !waived |->
+    (s3_header.seq - ref_seq_q) inside {[8'd1 : seq_window]});
   a_reference_still_in_provisional :
   assert property (@(posedge clk) disable iff (!rst_n) fstate_q == F_PROV |-> $stable(
       ref_seq_q
@@ -862,7 +687,7 @@ module sw_framer #(
   ));
   a_no_waiver_locked :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (fstate_q == F_LOCKED) && s3_valid_q && trk_accept_hunt[prim_q] |->
+    (fstate_q == F_LOCKED) && s3_valid && trk_accept_hunt[prim_q] |->
     trk_accept_desc[prim_q].miss_unknown == !ref_valid_q);
 `endif
 

@@ -6,6 +6,8 @@ rtl/common/sw_fifo.sv
 rtl/common/sw_ram_sp.sv
 rtl/framer/sw_crc32c.sv
 rtl/framer/sw_delin.sv
+rtl/framer/sw_frame_candidate.sv
+rtl/framer/sw_frame_tracker.sv
 rtl/framer/sw_frame_line.sv
 rtl/framer/sw_framer.sv
 rtl/src/sw_axi_rd.sv

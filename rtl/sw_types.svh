@@ -96,6 +96,18 @@ typedef struct packed {
   logic                vrd_crc_ok;
 } fstream_t;
 
+// Beat in the framer delay line
+typedef struct packed {
+  logic                keep;
+  sw_pkg::sw_kind_e    kind;
+  logic                sof;
+  logic                eof;
+  logic                crc_ok;
+  logic                adopt_rec;
+  logic                bank;
+  logic [W-1:0]        data;
+} fentry_t;
+
 // ----------------------------------------------------------------------------
 // Sequencer to egress
 // ----------------------------------------------------------------------------

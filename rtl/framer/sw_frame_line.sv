@@ -6,6 +6,7 @@ module sw_frame_line #(
     parameter sw_pkg::sw_cfg_t CFG = sw_build_pkg::SW_CFG,
     parameter type fstream_t = sw_build_pkg::fstream_t,
     parameter type fdesc_t = sw_build_pkg::fdesc_t,
+    parameter type fentry_t = sw_build_pkg::fentry_t,
     localparam int unsigned W = CFG.bus_width,
     localparam int unsigned WORD_BEATS = 32 / W,
     localparam int unsigned WINDOW_BEATS = 2 * WORD_BEATS,
@@ -14,14 +15,7 @@ module sw_frame_line #(
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           push,
-    input  logic                           push_keep,
-    input  sw_pkg::sw_kind_e               push_kind,
-    input  logic                           push_eof,
-    input  logic                           push_crc_ok,
-    input  logic                           push_adopt_rec,
-    input  logic                           push_bank,
-    input  logic             [      W-1:0] push_data,
-    input  logic                           mark_window,
+    input  fentry_t                        push_entry,
     input  logic             [FRESH_W-1:0] pending,
     input  logic                           deliver,
     input  fdesc_t                         deliver_desc,
@@ -40,17 +34,6 @@ module sw_frame_line #(
   localparam int unsigned DEPTH = (WINDOW_BEATS < 4) ? 8 : 2 * WINDOW_BEATS;
   localparam int unsigned PTR_W = $clog2(DEPTH);
 
-  typedef struct packed {
-    logic         keep;
-    sw_kind_e     kind;
-    logic         sof;
-    logic         eof;
-    logic         crc_ok;
-    logic         adopt_rec;
-    logic         bank;
-    logic [W-1:0] data;
-  } entry_t;
-
   // --------------------------------------------------------------------------
   // Delay line
   // --------------------------------------------------------------------------
@@ -59,30 +42,18 @@ module sw_frame_line #(
   // become the sync and header of a frame and are held back. Older beats
   // leave in order, as output beats or as gaps.
 
-  entry_t           line_q       [DEPTH];
-  logic   [PTR_W:0] wr_q;
-  logic   [PTR_W:0] rd_q;
-  logic   [PTR_W:0] occupancy;
-  entry_t           push_entry;
-  entry_t           head;
-  entry_t           behind;
-  entry_t           sel;
-  logic             skip;
-  logic             pop;
-  fdesc_t           desc_q;
-  fdesc_t           adopt_desc_q;
-  logic             adopt_pending_q;
-
-  always_comb begin
-    push_entry           = '0;
-    push_entry.keep      = push_keep;
-    push_entry.kind      = push_kind;
-    push_entry.eof       = push_eof;
-    push_entry.crc_ok    = push_crc_ok;
-    push_entry.adopt_rec = push_adopt_rec;
-    push_entry.bank      = push_bank;
-    push_entry.data      = push_data;
-  end
+  fentry_t           line_q          [DEPTH];
+  logic    [PTR_W:0] wr_q;
+  logic    [PTR_W:0] rd_q;
+  logic    [PTR_W:0] occupancy;
+  fentry_t           head;
+  fentry_t           behind;
+  fentry_t           sel;
+  logic              skip;
+  logic              pop;
+  fdesc_t            desc_q;
+  fdesc_t            adopt_desc_q;
+  logic              adopt_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,7 +61,7 @@ module sw_frame_line #(
       wr_q <= '0;
     end else if (push) begin
       // Sync and header beats of the accepted frame
-      if (mark_window) begin
+      if (deliver) begin
         for (int e = 0; e < DEPTH; e++) begin
           logic [PTR_W-1:0] age;
           age = wr_q[PTR_W-1:0] - PTR_W'(e);
@@ -258,8 +229,6 @@ module sw_frame_line #(
   assert property (@(posedge clk) disable iff (!rst_n) deliver |-> !chk_desc_busy_q);
   a_adopt_desc_free :
   assert property (@(posedge clk) disable iff (!rst_n) record |-> !adopt_pending_q);
-  a_mark_with_push :
-  assert property (@(posedge clk) disable iff (!rst_n) mark_window |-> push && deliver);
   a_sof_is_sync :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_q.beat && out_q.sof |-> !chk_in_frame_q && out_q.kind == SW_KIND_SYNC && out_q.desc_valid);

@@ -6,7 +6,8 @@ module sw_framer #(
     parameter sw_pkg::sw_cfg_t CFG = sw_build_pkg::SW_CFG,
     parameter type bank_t = sw_build_pkg::bank_t,
     parameter type fstream_t = sw_build_pkg::fstream_t,
-    parameter type fdesc_t = sw_build_pkg::fdesc_t
+    parameter type fdesc_t = sw_build_pkg::fdesc_t,
+    parameter type fentry_t = sw_build_pkg::fentry_t
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -42,17 +43,6 @@ module sw_framer #(
     F_LOCKED = 2'd2,
     F_ADOPT  = 2'd3
   } fstate_e;
-
-  // Beat as it enters the delay line
-  typedef struct packed {
-    logic         keep;
-    sw_kind_e     kind;
-    logic         eof;
-    logic         crc_ok;
-    logic         adopt_rec;
-    logic         bank;
-    logic [W-1:0] data;
-  } entry_t;
 
   fstate_e        fstate_q;
   fstate_e        fstate_d;
@@ -470,12 +460,12 @@ module sw_framer #(
   // Delay line
   // --------------------------------------------------------------------------
 
-  entry_t               push_entry;
-  logic   [FRESH_W-1:0] pending_d;
-  logic                 out_bank;
-  logic                 adopt_pending;
-  logic                 adopt_bank;
-  fdesc_t               deliver_desc;
+  fentry_t               push_entry;
+  logic    [FRESH_W-1:0] pending_d;
+  logic                  out_bank;
+  logic                  adopt_pending;
+  logic                  adopt_bank;
+  fdesc_t                deliver_desc;
 
   always_comb begin
     push_entry      = '0;
@@ -518,29 +508,23 @@ module sw_framer #(
   sw_frame_line #(
       .CFG      (CFG),
       .fstream_t(fstream_t),
-      .fdesc_t  (fdesc_t)
+      .fdesc_t  (fdesc_t),
+      .fentry_t (fentry_t)
   ) u_line (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .push          (s3_valid),
-      .push_keep     (push_entry.keep),
-      .push_kind     (push_entry.kind),
-      .push_eof      (push_entry.eof),
-      .push_crc_ok   (push_entry.crc_ok),
-      .push_adopt_rec(push_entry.adopt_rec),
-      .push_bank     (push_entry.bank),
-      .push_data     (push_entry.data),
-      .mark_window   (s3_valid && deliver_accept),
-      .pending       (pending_q),
-      .deliver       (deliver_accept),
-      .deliver_desc  (deliver_desc),
-      .record        (adopt_record),
-      .record_desc   (record_desc),
-      .out           (out),
-      .out_bank      (out_bank),
-      .adopt_pending (adopt_pending),
-      .adopt_bank    (adopt_bank),
-      .settled       (line_settled)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push         (s3_valid),
+      .push_entry   (push_entry),
+      .pending      (pending_q),
+      .deliver      (deliver_accept),
+      .deliver_desc (deliver_desc),
+      .record       (adopt_record),
+      .record_desc  (record_desc),
+      .out          (out),
+      .out_bank     (out_bank),
+      .adopt_pending(adopt_pending),
+      .adopt_bank   (adopt_bank),
+      .settled      (line_settled)
   );
 
   // --------------------------------------------------------------------------

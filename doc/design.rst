@@ -193,8 +193,13 @@ candidate found while hunting, and it receives an ADOPT record with a
 missing count of zero when it passes. Every adopted record takes its missing
 count from the reference frame when it is made. The count is unknown when no
 reference frame exists or when the HUNT_LIMIT waiver holds at the adoption.
-The record is formed at the tracker's accept, and a waiver that begins
-between the accept and the adoption is added at the adoption.
+The tracker forms the record at its accept from the reference frame alone,
+and the framer applies the waiver when it passes the record to the line. An
+in-frame adoption keeps the waiver of its adoption cycle in
+``adopt_waived_q`` until the frame ends. A held adoption passes its record
+in the cycle of the adoption and reads the waiver then. The waiver cannot
+end between a tracker's accept and the adoption, because the framer is not
+LOCKED in between.
 
 The waiver (``hunt_expired_q``) runs from reset or the loss of lock and ends
 when the framer is LOCKED again. A failed provisional frame neither restarts

@@ -25,7 +25,6 @@ module sw_frame_tracker #(
     input  logic                                   ref_valid,
     input  logic               [              7:0] ref_seq,
     input  logic                                   seq_waived,
-    input  logic                                   adopt_waived,
     input  logic                                   pattern_open,
     input  logic                                   pattern_bank,
     input  logic                                   cmd_idle,
@@ -107,38 +106,27 @@ module sw_frame_tracker #(
 
   // The record is formed at the accept, which keeps the subtract off the path
   // through the verdict. Its missing count runs from the reference frame,
-  // which does not change before the adoption.
-  function automatic fdesc_t adopted(fdesc_t frame, logic ref_known, logic [7:0] ref_seq_now,
-                                     logic waiver);
-    adopted              = frame;
-    adopted.adopt        = 1'b1;
-    adopted.miss         = (ref_known && !waiver) ? (frame.seq - ref_seq_now - SW_SEQ_W'(1'b1)) : '0;
-    adopted.miss_unknown = !ref_known || waiver;
-  endfunction
-
+  // which does not change before the adoption. The waiver is applied by the
+  // framer at the adoption.
   fdesc_t record_d;
   fdesc_t record_q;
-  logic   record_gap_q;
 
-  assign record_d = adopted(accept_desc, ref_valid, ref_seq, seq_waived);
+  always_comb begin
+    record_d              = accept_desc;
+    record_d.adopt        = 1'b1;
+    record_d.miss         = ref_valid ? (accept_desc.seq - ref_seq - SW_SEQ_W'(1'b1)) : '0;
+    record_d.miss_unknown = !ref_valid;
+  end
 
-  // A waiver that begins between the accept and an in-frame adoption is
-  // added at the adoption
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      record_q     <= '0;
-      record_gap_q <= 1'b0;
+      record_q <= '0;
     end else if (beat_valid && accept) begin
-      record_q     <= record_d;
-      record_gap_q <= record_d.miss_unknown || (record_d.miss != '0);
-    end else if (adopt_waived) begin
-      record_q.miss         <= '0;
-      record_q.miss_unknown <= 1'b1;
-      record_gap_q          <= 1'b1;
+      record_q <= record_d;
     end
   end
 
   assign record     = record_q;
-  assign record_gap = record_gap_q;
+  assign record_gap = record_q.miss_unknown || (record_q.miss != '0);
 
 endmodule

@@ -116,7 +116,6 @@ module sw_framer #(
   logic     [ 1:0] trk_crc_ok;
   fdesc_t   [ 1:0] trk_record;
   logic     [ 1:0] trk_record_gap;
-  logic            adopt_waived;
 
   // The waiver ends in the cycle that lock returns, one cycle ahead of the
   // register, so that a boundary that fails in that cycle hunts under the
@@ -152,7 +151,6 @@ module sw_framer #(
         .ref_valid    (ref_valid_q),
         .ref_seq      (ref_seq_q),
         .seq_waived   (waived),
-        .adopt_waived (adopt_waived),
         .pattern_open (pattern_open_q),
         .pattern_bank (pattern_bank_q),
         .cmd_idle     (cmd_idle[t]),
@@ -381,20 +379,27 @@ module sw_framer #(
   end
 
   // Adopted record. Its missing count runs from the reference frame, however
-  // the frame was found. The waiver can begin between a tracker's accept and
-  // a held adoption, so it is added again here.
+  // the frame was found, and is unknown when the waiver holds at the
+  // adoption. The flag keeps the waiver of an in-frame adoption until its
+  // record is made, and a held adoption makes its record at once.
+  logic   adopt_waived_q;
+  logic   record_waived;
   logic   adopt_record;
   fdesc_t record_desc;
   logic   record_gap;
 
-  assign adopt_waived = s3_valid && adopt_accept && waived;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) adopt_waived_q <= 1'b0;
+    else if (s3_valid && adopt_accept) adopt_waived_q <= waived;
+  end
 
-  assign adopt_record = adopt_done || held_adopt;
+  assign record_waived = held_adopt ? waived : adopt_waived_q;
+  assign adopt_record  = adopt_done || held_adopt;
 
   always_comb begin
     record_desc = held_adopt ? trk_record[shadow] : trk_record[prim_q];
     record_gap  = held_adopt ? trk_record_gap[shadow] : trk_record_gap[prim_q];
-    if (held_adopt && waived) begin
+    if (record_waived) begin
       record_desc.miss         = '0;
       record_desc.miss_unknown = 1'b1;
       record_gap               = 1'b1;
@@ -642,17 +647,10 @@ module sw_framer #(
   assert property (@(posedge clk) disable iff (!rst_n) !(held_adopt && adopt_accept));
 
   // Waiver at the adoption, and the HUNT window of the second tracker
-  logic chk_adopt_waived_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) chk_adopt_waived_q <= 1'b0;
-    else if (s3_valid && adopt_accept) chk_adopt_waived_q <= waived;
-  end
-
   a_record_from_reference :
   assert property (@(posedge clk) disable iff (!rst_n)
     adopt_record |-> record_desc.seq == (held_adopt ? s_frame_desc.seq : p_frame_desc.seq) &&
-    record_desc.miss_unknown == (!ref_valid_q || (held_adopt ? waived : chk_adopt_waived_q)) &&
+    record_desc.miss_unknown == (!ref_valid_q || (held_adopt ? waived : adopt_waived_q)) &&
     (record_desc.miss_unknown ||
     record_desc.miss == record_desc.seq - ref_seq_q - SW_SEQ_W'(1'b1)));
   a_adopted_miss_in_window :

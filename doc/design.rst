@@ -36,7 +36,8 @@ The table lists the units and their modules.
    * - Unit
      - Modules
    * - Framer
-     - ``sw_framer``, ``sw_delin``, ``sw_frame_line``, ``sw_crc32c``
+     - ``sw_framer``, ``sw_frame_candidate``, ``sw_frame_tracker``,
+       ``sw_delin``, ``sw_frame_line``, ``sw_crc32c``
    * - Slot scheduler and sequencer
      - ``sw_slot_sched``, ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``,
        ``sw_seq_unload``
@@ -151,7 +152,14 @@ The framer delays beats by the sync and header length plus a few cycles, so
 the descriptor is known before the frame's first beat leaves it, and the
 payload length is known before the first payload beat leaves it.
 
-The framer holds two trackers (``sw_delin``) of one design. The primary
+The sync window, the three candidate stages that check every beat as the
+end of a header, the HUNT window compare and the idle check sit in
+``sw_frame_candidate``. The lock state, the adopted record, the open pattern
+and the bank use stay in ``sw_framer``.
+
+The framer holds two trackers (``sw_frame_tracker``) of one design. Each
+holds a delineator (``sw_delin``), the HUNT window gate of its header check
+and its adopted record. The primary
 tracker follows the lock state, and the second tracker hunts only while a
 provisional frame runs. When a provisional frame fails, the two swap roles,
 so the tracker that found the adopted frame goes on as primary without its
@@ -187,8 +195,13 @@ candidate found while hunting, and it receives an ADOPT record with a
 missing count of zero when it passes. Every adopted record takes its missing
 count from the reference frame when it is made. The count is unknown when no
 reference frame exists or when the HUNT_LIMIT waiver holds at the adoption.
-The record is formed at the tracker's accept, and a waiver that begins
-between the accept and the adoption is added at the adoption.
+The tracker forms the record at its accept from the reference frame alone,
+and the framer applies the waiver when it passes the record to the line. An
+in-frame adoption keeps the waiver of its adoption cycle in
+``adopt_waived_q`` until the frame ends. A held adoption passes its record
+in the cycle of the adoption and reads the waiver then. The waiver cannot
+end between a tracker's accept and the adoption, because the framer is not
+LOCKED in between.
 
 The waiver (``hunt_expired_q``) runs from reset or the loss of lock and ends
 when the framer is LOCKED again. A failed provisional frame neither restarts

@@ -32,6 +32,7 @@ rtl/tap/sw_tap_xfer.sv
 rtl/tap/sw_tap_cfg.sv
 rtl/src/sw_axi_rd.sv
 rtl/src/sw_src_regs.sv
+rtl/src/sw_src_pins.sv
 rtl/src/sw_axi_src.sv
 rtl/bist/sw_bira_store.sv
 rtl/bist/sw_bira.sv

@@ -18,6 +18,9 @@ module sw_axi_src #(
     input  bank_t    [  1:0] bank,
     input  logic             hold,
     input  logic             pins_idle,
+    input  logic             pin_beat,
+    output logic             pins_cut,
+    output logic             pins_off,
     output logic             active,
     output logic             out_valid,
     output logic     [W-1:0] out_data,
@@ -80,6 +83,7 @@ module sw_axi_src #(
   logic               refetch;
   logic               check_fail;
   logic               resp_fail;
+  logic [       15:0] pin_timeout;
 
   sw_src_regs #(
       .cfg_req_t(cfg_req_t),
@@ -94,6 +98,7 @@ module sw_axi_src #(
       .base_addr  (base_addr),
       .frame_count(frame_count),
       .retry_limit(retry_limit),
+      .pin_timeout(pin_timeout),
       .busy       (busy),
       .active     (active),
       .run_done   (run_done),
@@ -105,6 +110,7 @@ module sw_axi_src #(
       .refetch    (refetch),
       .check_fail (check_fail),
       .resp_fail  (resp_fail),
+      .pins_cut   (pins_cut),
       .irq        (irq)
   );
 
@@ -655,6 +661,20 @@ module sw_axi_src #(
       active <= 1'b1;
     end
   end
+
+  sw_src_pins u_pins (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .busy       (busy),
+      .active     (active),
+      .frame_ready(bank_full[drain_bank]),
+      .pins_idle  (pins_idle),
+      .pin_beat   (pin_beat),
+      .run_end    (run_end),
+      .pin_timeout(pin_timeout),
+      .pins_cut   (pins_cut),
+      .pins_off   (pins_off)
+  );
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -6,4 +6,5 @@ rtl/common/sw_ram_sp.sv
 rtl/framer/sw_crc32c.sv
 rtl/src/sw_axi_rd.sv
 rtl/src/sw_src_regs.sv
+rtl/src/sw_src_pins.sv
 rtl/src/sw_axi_src.sv

@@ -8,6 +8,7 @@ module sw_src_regs #(
     localparam int unsigned COUNT_W = 16,
     localparam int unsigned RETRY_W = 4,
     localparam int unsigned CODE_W = 3,
+    localparam int unsigned TIMEOUT_W = 16,
     localparam int unsigned WADDR_W = sw_pkg::SW_AXI_ADDR_W - 2
 ) (
     input  logic                   clk,
@@ -19,6 +20,7 @@ module sw_src_regs #(
     output logic     [WADDR_W-1:0] base_addr,
     output logic     [COUNT_W-1:0] frame_count,
     output logic     [RETRY_W-1:0] retry_limit,
+    output logic   [TIMEOUT_W-1:0] pin_timeout,
     input  logic                   busy,
     input  logic                   active,
     input  logic                   run_done,
@@ -30,6 +32,7 @@ module sw_src_regs #(
     input  logic                   refetch,
     input  logic                   check_fail,
     input  logic                   resp_fail,
+    input  logic                   pins_cut,
     output logic                   irq
 );
 
@@ -50,8 +53,10 @@ module sw_src_regs #(
   localparam logic [OFFSET_W-1:0] OFF_REFETCHES = 12'h024;
   localparam logic [OFFSET_W-1:0] OFF_CHECK_ERRORS = 12'h028;
   localparam logic [OFFSET_W-1:0] OFF_RESP_ERRORS = 12'h02C;
+  localparam logic [OFFSET_W-1:0] OFF_PIN_TIMEOUT = 12'h030;
 
   localparam logic [RETRY_W-1:0] RETRY_RESET = 4'd3;
+  localparam logic [TIMEOUT_W-1:0] PIN_TIMEOUT_RESET = 16'd1024;
 
   function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] new_value,
                                         logic [3:0] strb);
@@ -119,6 +124,7 @@ module sw_src_regs #(
   logic is_refetches;
   logic is_check_errors;
   logic is_resp_errors;
+  logic is_pin_timeout;
   logic read_only;
   logic writable;
   logic decode_err;
@@ -139,17 +145,19 @@ module sw_src_regs #(
   assign is_refetches = (access_offset == OFF_REFETCHES);
   assign is_check_errors = (access_offset == OFF_CHECK_ERRORS);
   assign is_resp_errors = (access_offset == OFF_RESP_ERRORS);
+  assign is_pin_timeout = (access_offset == OFF_PIN_TIMEOUT);
 
   assign read_only = is_status || is_err_addr || is_sent || is_refetches || is_check_errors ||
       is_resp_errors;
-  assign writable = is_ctrl || is_irq_status || is_irq_enable || is_base || is_count || is_retry;
+  assign writable = is_ctrl || is_irq_status || is_irq_enable || is_base || is_count || is_retry ||
+      is_pin_timeout;
   assign decode_err = !(writable || (read_only && !access_write));
 
   assign start_bit = access_strb[0] && access_wdata[0];
   assign abort_bit = access_strb[0] && access_wdata[1];
 
   // Run settings are frozen while a run is busy
-  assign refused = access_write && busy && (is_base || is_count || is_retry ||
+  assign refused = access_write && busy && (is_base || is_count || is_retry || is_pin_timeout ||
       (is_ctrl && start_bit)) || (access_write && is_ctrl && start_bit && frame_count == '0);
 
   assign do_write = access_valid && access_write && !decode_err && !refused;
@@ -163,10 +171,14 @@ module sw_src_regs #(
       base_addr   <= '0;
       frame_count <= '0;
       retry_limit <= RETRY_RESET;
+      pin_timeout <= PIN_TIMEOUT_RESET;
     end else if (do_write) begin
       if (is_base) base_addr <= WADDR_W'(merge({base_addr, 2'b00}, access_wdata, access_strb) >> 2);
       if (is_count) frame_count <= COUNT_W'(merge(32'(frame_count), access_wdata, access_strb));
       if (is_retry) retry_limit <= RETRY_W'(merge(32'(retry_limit), access_wdata, access_strb));
+      if (is_pin_timeout) begin
+        pin_timeout <= TIMEOUT_W'(merge(32'(pin_timeout), access_wdata, access_strb));
+      end
     end
   end
 
@@ -189,6 +201,7 @@ module sw_src_regs #(
   logic              done_flag;
   logic              error_flag;
   logic              aborted_flag;
+  logic              pin_cut_flag;
   logic [CODE_W-1:0] code;
   logic [ IRQ_W-1:0] irq_status;
   logic [ IRQ_W-1:0] irq_enable;
@@ -199,11 +212,13 @@ module sw_src_regs #(
       done_flag    <= 1'b0;
       error_flag   <= 1'b0;
       aborted_flag <= 1'b0;
+      pin_cut_flag <= 1'b0;
       code         <= '0;
     end else if (start) begin
       done_flag    <= 1'b0;
       error_flag   <= 1'b0;
       aborted_flag <= 1'b0;
+      pin_cut_flag <= 1'b0;
       code         <= '0;
     end else begin
       if (run_done) done_flag <= 1'b1;
@@ -212,6 +227,7 @@ module sw_src_regs #(
         code       <= error_code;
       end
       if (run_aborted) aborted_flag <= 1'b1;
+      if (pins_cut) pin_cut_flag <= 1'b1;
     end
   end
 
@@ -273,6 +289,7 @@ module sw_src_regs #(
         rdata[2]    = done_flag;
         rdata[3]    = error_flag;
         rdata[4]    = aborted_flag;
+        rdata[5]    = pin_cut_flag;
         rdata[10:8] = code;
       end else if (is_irq_status) rdata[IRQ_W-1:0] = irq_status;
       else if (is_irq_enable) rdata[IRQ_W-1:0] = irq_enable;
@@ -284,6 +301,7 @@ module sw_src_regs #(
       else if (is_refetches) rdata = refetches;
       else if (is_check_errors) rdata = check_errors;
       else if (is_resp_errors) rdata = resp_errors;
+      else if (is_pin_timeout) rdata = 32'(pin_timeout);
     end
   end
 
@@ -312,6 +330,10 @@ module sw_src_regs #(
   assert property (@(posedge clk) disable iff (!rst_n) cfg_rsp.ready |-> held);
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy && frame_count != '0);
+  a_pin_timeout_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && $past(busy) |-> $stable(pin_timeout));
+  a_pin_cut_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) pins_cut |-> busy);
   a_one_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {run_done, run_error, run_aborted}

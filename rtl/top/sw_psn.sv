@@ -134,6 +134,8 @@ module sw_psn #(
 
   logic                                 src_active;
   logic                                 framer_idle;
+  logic                                 pins_cut;
+  logic                                 pins_off;
   logic                                 src_valid;
   logic       [       W-1:0]            src_data;
   logic                                 framer_in_valid;
@@ -266,6 +268,9 @@ module sw_psn #(
       .bank     (bank),
       .hold     (capture_active),
       .pins_idle(framer_idle),
+      .pin_beat (pkt_in_valid),
+      .pins_cut (pins_cut),
+      .pins_off (pins_off),
       .active   (src_active),
       .out_valid(src_valid),
       .out_data (src_data),
@@ -274,8 +279,8 @@ module sw_psn #(
       .irq      (src_irq)
   );
 
-  // Framer input select
-  assign framer_in_valid = src_active ? src_valid : pkt_in_valid;
+  // Framer input select. Pins that were given up are not seen.
+  assign framer_in_valid = src_active ? src_valid : (pkt_in_valid && !pins_off);
   assign framer_in_data  = src_active ? src_data : pkt_in_data;
 
   // --------------------------------------------------------------------------
@@ -589,6 +594,9 @@ module sw_psn #(
 `ifndef SYNTHESIS
   a_out_known :
   assert property (@(posedge clk) disable iff (!clk_rst_n) !$isunknown(pkt_out_valid));
+  a_no_pin_beat_off :
+  assert property (@(posedge clk) disable iff (!clk_rst_n)
+      (pins_off || src_active) && framer_in_valid |-> src_active && src_valid);
   a_core_quiet_in_reset :
   assert property (@(posedge clk) !clk_rst_n |-> core_req == '0);
   logic [GROUPS-1:0] bist_ready;

@@ -16,6 +16,9 @@ interface src_if #(
   sw_build_pkg::bank_t [  1:0] bank;
   logic                        hold;
   logic                        pins_idle;
+  logic                        pin_beat;
+  logic                        pins_cut;
+  logic                        pins_off;
   logic                        active;
   logic                        out_valid;
   logic                [W-1:0] out_data;

@@ -40,6 +40,9 @@ module tb_src;
       .bank     (vif.bank),
       .hold     (vif.hold),
       .pins_idle(pins_idle),
+      .pin_beat (vif.pin_beat),
+      .pins_cut (vif.pins_cut),
+      .pins_off (vif.pins_off),
       .active   (vif.active),
       .out_valid(vif.out_valid),
       .out_data (vif.out_data),
@@ -71,7 +74,8 @@ module tb_src;
   logic                   framer_hunt_expired;
   sw_events_t             framer_events;
 
-  assign vif.framer_in_valid = vif.active ? vif.out_valid : vif.pin_valid;
+  assign vif.pin_beat        = vif.pin_valid;
+  assign vif.framer_in_valid = vif.active ? vif.out_valid : (vif.pin_valid && !vif.pins_off);
   assign vif.framer_in_data  = vif.active ? vif.out_data : vif.pin_data;
 
   sw_framer #(
@@ -114,9 +118,15 @@ module tb_src;
   ) |-> $past(
       vif.pins_idle
   ));
+  a_cut_waits :
+  assert property (@(posedge clk) disable iff (!vif.rst_n)
+      vif.pins_cut |-> !vif.active && !pins_idle && !vif.pin_beat && !vif.pins_off);
+  a_off_not_with_cut :
+  assert property (@(posedge clk) disable iff (!vif.rst_n) $rose(vif.pins_off) |-> $past(vif.pins_cut));
   a_quiet_in_reset :
   assert property (@(posedge clk)
-      !vif.rst_n |-> !vif.out_valid && !vif.active && !vif.axi_req.rready && !vif.irq);
+      !vif.rst_n |-> !vif.out_valid && !vif.active && !vif.axi_req.rready && !vif.irq &&
+      !vif.pins_off && !vif.pins_cut);
 
   // --------------------------------------------------------------------------
   // Test

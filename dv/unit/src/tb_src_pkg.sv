@@ -31,12 +31,19 @@ package tb_src_pkg;
   localparam logic [19:0] R_REFETCHES = SW_BASE_SRC + 20'h024;
   localparam logic [19:0] R_CHECK_ERRORS = SW_BASE_SRC + 20'h028;
   localparam logic [19:0] R_RESP_ERRORS = SW_BASE_SRC + 20'h02C;
+  localparam logic [19:0] R_PIN_TIMEOUT = SW_BASE_SRC + 20'h030;
 
   localparam int ST_BUSY = 0;
   localparam int ST_ACTIVE = 1;
   localparam int ST_DONE = 2;
   localparam int ST_ERROR = 3;
   localparam int ST_ABORTED = 4;
+  localparam int ST_PIN_CUT = 5;
+
+  // Pin wait bound of the interface specification: PIN_TIMEOUT at reset,
+  // and the least limit
+  localparam int PIN_TIMEOUT_RESET = 1024;
+  localparam int PIN_LIMIT_MIN = 8;
 
   localparam int CODE_CHECK = 1;
   localparam int CODE_RESPONSE = 2;
@@ -148,6 +155,7 @@ package tb_src_pkg;
     int                             verdicts_bad;
     int                             hold_percent;
     bit                             monitor_on;
+    longint unsigned                cut_cycles   [$];
     int                             seq;
 
     function new(virtual src_if #(.W(W)) vif, axi_mem_store store);
@@ -218,6 +226,7 @@ package tb_src_pkg;
       fork
         forever begin
           @(posedge vif.clk);
+          if (vif.rst_n && vif.pins_cut) cut_cycles.push_back(vif.cycle);
           if (vif.rst_n && vif.out_valid && monitor_on) begin
             got.push_back(vif.out_data);
             got_cycle.push_back(vif.cycle);
@@ -734,7 +743,8 @@ package tb_src_pkg;
       logic [31:0] rdata;
       bit err;
       src_frame frames[$];
-      access (0, SW_BASE_SRC + 20'h030, 0, rdata, err);
+      expect_reg(R_PIN_TIMEOUT, PIN_TIMEOUT_RESET, "registers");
+      access (0, SW_BASE_SRC + 20'h034, 0, rdata, err);
       check(err, "registers: unmapped offset answered without error");
       access (1, R_STATUS, 0, rdata, err);
       check(err, "registers: write to STATUS accepted");
@@ -754,8 +764,10 @@ package tb_src_pkg;
       write(R_BASE, 32'h0, 1);
       write(R_COUNT, 1, 1);
       write(R_RETRY, 1, 1);
+      write(R_PIN_TIMEOUT, 16, 1);
       write(R_CTRL, 1, 1);
       expect_reg(R_COUNT, frames.size(), "registers");
+      expect_reg(R_PIN_TIMEOUT, PIN_TIMEOUT_RESET, "registers");
       wait_irq("registers");
       expect_beats(frames, frames.size(), "registers");
       expect_end(0, frames.size(), 0, "registers");
@@ -893,6 +905,109 @@ package tb_src_pkg;
       vif.use_framer = 1'b0;
     endtask
 
+    // The pins stream while a run starts, so the run does not wait. They
+    // stop in cycle c0 and, when beat_at is positive, give one more beat in
+    // cycle c0 + beat_at. The pins are given up in the cycle in which the
+    // run has waited max(PIN_TIMEOUT, 8) cycles without a beat.
+    task automatic pin_cut_run(int timeout, int beat_at, string name);
+      src_frame frames[$];
+      logic [31:0] status;
+      longint unsigned c0;
+      longint unsigned expected;
+      int limit;
+      bit off_low;
+      bit off_early;
+      bit active_seen;
+      make_frames(frames, 2, 4, 12);
+      place(frames, MEM_BASE_WORD + 62000);
+      store.defaults();
+      store.latency_min = 2;
+      store.latency_max = 4;
+      limit = (timeout < PIN_LIMIT_MIN) ? PIN_LIMIT_MIN : timeout;
+      expected = (beat_at > 0 && beat_at < limit) ? longint'(beat_at + limit) : longint'(limit - 1);
+
+      write(R_PIN_TIMEOUT, timeout);
+      expect_reg(R_PIN_TIMEOUT, timeout & 32'hFFFF, name);
+      @(negedge vif.clk);
+      vif.pins_idle = 1'b0;
+      vif.pin_valid = 1'b1;
+      start_run(MEM_BASE_WORD + 62000, frames.size(), 3);
+      cut_cycles.delete();
+
+      // Long enough for the first frame to be checked
+      repeat (300) @(posedge vif.clk);
+      check(!vif.active && cut_cycles.size() == 0, $sformatf(
+            "%s: input taken or pins given up while the pins stream", name));
+      write(R_PIN_TIMEOUT, 5, 1);
+      expect_reg(R_PIN_TIMEOUT, timeout & 32'hFFFF, name);
+
+      @(negedge vif.clk);
+      vif.pin_valid = 1'b0;
+      @(posedge vif.clk);
+      c0 = vif.cycle;
+      off_early = 0;
+      for (int i = 1; i < 3 * limit + 8; i++) begin
+        @(negedge vif.clk);
+        vif.pin_valid = (i == beat_at);
+        @(posedge vif.clk);
+        if (vif.pins_off && vif.cycle <= c0 + expected) off_early = 1;
+      end
+      @(negedge vif.clk);
+      vif.pin_valid = 1'b0;
+      check(cut_cycles.size() == 1 && cut_cycles[0] == c0 + expected, $sformatf(
+            "%s: %0d pulses, first in cycle c0 + %0d, expected one in c0 + %0d", name,
+            cut_cycles.size(), (cut_cycles.size() != 0) ? cut_cycles[0] - c0 : 0, expected));
+      check(!off_early && vif.pins_off, $sformatf("%s: pins_off not from the cycle after the pulse",
+                                                  name));
+      read(R_STATUS, status);
+      check(status[ST_BUSY] && !status[ST_ACTIVE] && status[ST_PIN_CUT] && !status[ST_DONE],
+            $sformatf("%s: status 0x%08h after the pulse", name, status));
+
+      // The pins go idle, the run takes the input and ends as usual
+      vif.pins_idle = 1'b1;
+      off_low = 0;
+      active_seen = 0;
+      // The run ends in the cycle before active falls, and pins_off with it
+      while (!vif.irq) begin
+        @(posedge vif.clk);
+        if (vif.active) active_seen = 1;
+        if (vif.pins_off != (vif.active || !active_seen)) off_low = 1;
+      end
+      check(!off_low && active_seen, $sformatf("%s: pins_off does not end with the run", name));
+      cycles(4);
+      check(!vif.pins_off, $sformatf("%s: pins_off still high after the run", name));
+      expect_beats(frames, frames.size(), name);
+      expect_end(0, frames.size(), 0, name);
+      read(R_STATUS, status);
+      check(status[ST_PIN_CUT], $sformatf("%s: PIN_CUT cleared by the end of the run", name));
+      check(cut_cycles.size() == 1, $sformatf("%s: %0d pulses in the run", name, cut_cycles.size()));
+    endtask
+
+    task automatic test_pin_cut();
+      src_frame frames[$];
+      logic [31:0] status;
+      pin_cut_run(20, 0, "pin cut at the limit");
+      pin_cut_run(20, 19, "pin beat in the limit cycle");
+      pin_cut_run(20, 7, "pin beat before the limit");
+      pin_cut_run(3, 0, "PIN_TIMEOUT below 8");
+      pin_cut_run(0, 0, "PIN_TIMEOUT zero");
+      pin_cut_run(8, 7, "PIN_TIMEOUT 8, beat in the limit cycle");
+
+      // START clears PIN_CUT, and a run whose pins stay idle gives up nothing
+      make_frames(frames, 1, 2, 6);
+      place(frames, MEM_BASE_WORD + 63000);
+      store.defaults();
+      write(R_PIN_TIMEOUT, 8);
+      cut_cycles.delete();
+      start_run(MEM_BASE_WORD + 63000, frames.size(), 3);
+      read(R_STATUS, status);
+      check(!status[ST_PIN_CUT], $sformatf("pin cut: START left PIN_CUT in status 0x%08h", status));
+      wait_irq("pin cut idle pins");
+      expect_end(0, frames.size(), 0, "pin cut idle pins");
+      check(cut_cycles.size() == 0, "pin cut: pins given up while idle");
+      write(R_PIN_TIMEOUT, PIN_TIMEOUT_RESET);
+    endtask
+
     // Output cycles lost between frames when memory keeps up
     task automatic test_frame_gap();
       src_frame frames[$];
@@ -951,6 +1066,7 @@ package tb_src_pkg;
       test_abort_split_header();
       test_reset();
       test_handover();
+      test_pin_cut();
       test_frame_gap();
     endtask
   endclass

@@ -10,6 +10,7 @@ rtl/framer/sw_frame_line.sv
 rtl/framer/sw_framer.sv
 rtl/src/sw_axi_rd.sv
 rtl/src/sw_src_regs.sv
+rtl/src/sw_src_pins.sv
 rtl/src/sw_axi_src.sv
 dv/common/sw_axi_mem_model.sv
 dv/unit/src/src_if.sv

@@ -126,7 +126,8 @@ package sw_pkg;
 
   // Egress status header, sent in place of the ingress header
   typedef struct packed {
-    logic [3:0]           reserved;
+    logic [2:0]           reserved;
+    logic                 cut;
     logic                 prov;
     sw_cap_e              cap;
     logic [SW_MISS_W-1:0] miss;
@@ -141,6 +142,7 @@ package sw_pkg;
 
   typedef struct packed {
     logic [SW_SEQ_W-1:0]  seq;
+    logic                 cut;
     logic                 crc_error;
     logic                 overrun;
     logic                 cmp_fail;

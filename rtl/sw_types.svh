@@ -80,6 +80,7 @@ typedef struct packed {
   logic [sw_pkg::SW_COUNT_W-1:0] count;
   logic                          prov;
   logic                          adopt;
+  logic                          cut;
   logic [sw_pkg::SW_SEQ_W-1:0]   miss;
   logic                          miss_unknown;
 } fdesc_t;
@@ -94,6 +95,7 @@ typedef struct packed {
   fdesc_t              desc;
   logic                vrd_valid;
   logic                vrd_crc_ok;
+  logic                vrd_cut;
 } fstream_t;
 
 // ----------------------------------------------------------------------------

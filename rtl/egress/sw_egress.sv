@@ -309,6 +309,7 @@ module sw_egress #(
       status.overrun   = oldest_record.overrun;
       status.cmp_fail  = oldest_record.cmp_fail;
       status.adopt     = oldest_record.adopt;
+      status.cut       = oldest_record.cut;
       status.miss      = oldest_record.miss;
       status.cap       = oldest_record.cap;
     end
@@ -399,7 +400,7 @@ module sw_egress #(
         endcase
       end
 
-      if (record_pop) last_record <= status & 32'h07FF_FF00;
+      if (record_pop) last_record <= status & 32'h17FF_FF00;
     end
   end
 
@@ -492,6 +493,10 @@ module sw_egress #(
   assert property (@(posedge clk) disable iff (!rst_n) record_pop |-> !record_empty);
   a_record_order :
   assert property (@(posedge clk) disable iff (!rst_n) record_order_ok);
+  a_status_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) status.reserved == '0);
+  a_cut_with_record :
+  assert property (@(posedge clk) disable iff (!rst_n) status.cut |-> status.rec_valid);
 
   for (genvar b = 0; b < 2; b++) begin : g_frames_check
     a_frames_no_underflow :

@@ -73,12 +73,16 @@ module sw_seq_ingest #(
   fstream_t [DELAY-1:0] delay_q;
   fstream_t             d;
   logic                 in_adopt;
+  logic                 in_cut;
   logic                 d_sof;
   logic                 d_eof;
   logic                 d_payload;
   logic                 d_adopt;
+  logic                 d_cut;
 
+  // A descriptor with adopt or cut set is a record without beats
   assign in_adopt = in.desc_valid && in.desc.adopt;
+  assign in_cut   = in.desc_valid && in.desc.cut;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,6 +98,7 @@ module sw_seq_ingest #(
   assign d_eof     = d.beat && d.eof;
   assign d_payload = d.beat && (d.kind == SW_KIND_PAYLOAD);
   assign d_adopt   = d.desc_valid && d.desc.adopt;
+  assign d_cut     = d.desc_valid && d.desc.cut;
 
   // --------------------------------------------------------------------------
   // Verdict queue
@@ -101,28 +106,36 @@ module sw_seq_ingest #(
 
   logic [1:0] vq_valid;
   logic [1:0] vq_ok;
+  logic [1:0] vq_cut;
   logic [1:0] vq_valid_next;
   logic [1:0] vq_ok_next;
+  logic [1:0] vq_cut_next;
   logic       vrd_in;
   logic       vrd_ok;
+  logic       vrd_cut;
 
-  assign vrd_in = in.vrd_valid && !in_adopt;
-  assign vrd_ok = vq_valid[0] ? vq_ok[0] : in.vrd_crc_ok;
+  assign vrd_in  = in.vrd_valid && !in_adopt && !in_cut;
+  assign vrd_ok  = vq_valid[0] ? vq_ok[0] : in.vrd_crc_ok;
+  assign vrd_cut = vq_valid[0] ? vq_cut[0] : in.vrd_cut;
 
   always_comb begin
     vq_valid_next = vq_valid;
     vq_ok_next    = vq_ok;
+    vq_cut_next   = vq_cut;
     if (d_eof && vq_valid[0]) begin
       vq_valid_next = {1'b0, vq_valid[1]};
       vq_ok_next    = {1'b0, vq_ok[1]};
+      vq_cut_next   = {1'b0, vq_cut[1]};
     end
     if (vrd_in && !(d_eof && !vq_valid[0])) begin
       if (!vq_valid_next[0]) begin
         vq_valid_next[0] = 1'b1;
         vq_ok_next[0]    = in.vrd_crc_ok;
+        vq_cut_next[0]   = in.vrd_cut;
       end else begin
         vq_valid_next[1] = 1'b1;
         vq_ok_next[1]    = in.vrd_crc_ok;
+        vq_cut_next[1]   = in.vrd_cut;
       end
     end
   end
@@ -131,9 +144,11 @@ module sw_seq_ingest #(
     if (!rst_n) begin
       vq_valid <= '0;
       vq_ok    <= '0;
+      vq_cut   <= '0;
     end else begin
       vq_valid <= vq_valid_next;
       vq_ok    <= vq_ok_next;
+      vq_cut   <= vq_cut_next;
     end
   end
 
@@ -194,7 +209,7 @@ module sw_seq_ingest #(
       len_bits  <= '0;
       len_beats <= '0;
     end else begin
-      if (in.desc_valid) begin
+      if (in.desc_valid && !in.desc.cut) begin
         len_count <= in.desc.count;
         len_plen  <= bank[in.desc.bank].plen;
       end
@@ -302,6 +317,7 @@ module sw_seq_ingest #(
   logic                      end_crc_ok;
   logic                      end_last;
   logic                      end_false_sync;
+  logic                      end_cut;
   logic                      end_ovr_base;
   logic                      end_would_capture;
   logic                      end_overrun;
@@ -318,14 +334,17 @@ module sw_seq_ingest #(
 
   always_comb begin
     end_base = d_adopt ? start_track : track;
-    end_inpat = d_adopt ? start_inpat : frame_inpat;
-    end_crc_ok = d_adopt ? 1'b1 : vrd_ok;
-    end_last = d_adopt ? d.desc.last : frame_last;
-    end_ovr_base = !d_adopt && (overrun || refused);
+    end_inpat = d_adopt ? start_inpat : (frame_inpat && !d_cut);
+    end_crc_ok = (d_adopt || d_cut) ? 1'b1 : vrd_ok;
+    end_last = d_adopt ? d.desc.last : (frame_last && !d_cut);
+    end_ovr_base = !d_adopt && !d_cut && (overrun || refused);
     end_patlen = d_adopt ? desc_patlen : patlen;
-    end_miss = d_adopt ? d.desc.miss : frame_miss;
-    end_miss_unknown = d_adopt ? d.desc.miss_unknown : frame_miss_unknown;
-    end_false_sync = !d_adopt && frame_prov && !vrd_ok;
+    end_miss = d_adopt ? d.desc.miss : (d_cut ? '0 : frame_miss);
+    end_miss_unknown = d_adopt ? d.desc.miss_unknown : (!d_cut && frame_miss_unknown);
+    end_cut = d_cut || (d_eof && vrd_cut);
+
+    // A cut provisional frame counts as a frame tracked in LOCKED
+    end_false_sync = !d_adopt && !d_cut && frame_prov && !vrd_ok && !vrd_cut;
 
     // A LAST frame that would queue a second capture is an overrun
     end_would_capture = !d_adopt && !end_false_sync && end_last && end_inpat &&
@@ -347,9 +366,9 @@ module sw_seq_ingest #(
       end_track.clean = 1'b0;
       end_invalidate  = 1'b1;
     end else begin
-      if (d_adopt || !end_crc_ok || end_overrun) end_track.clean = 1'b0;
-      end_invalidate = d_adopt || end_overrun;
-      end_commit     = !d_adopt && end_crc_ok && !end_overrun;
+      if (d_adopt || end_cut || !end_crc_ok || end_overrun) end_track.clean = 1'b0;
+      end_invalidate = d_adopt || end_cut || end_overrun;
+      end_commit     = !d_adopt && !d_cut && end_crc_ok && !end_overrun;
       if (end_last) begin
         end_capture = !d_adopt && end_inpat && end_track.clean && end_crc_ok &&
             (end_track.total == TOTAL_W'(end_patlen));
@@ -373,7 +392,8 @@ module sw_seq_ingest #(
 
   always_comb begin
     end_rec           = '0;
-    end_rec.seq       = d_adopt ? d.desc.seq : frame_seq;
+    end_rec.seq       = (d_adopt || d_cut) ? d.desc.seq : frame_seq;
+    end_rec.cut       = end_cut;
     end_rec.crc_error = !end_crc_ok;
     end_rec.overrun   = end_overrun;
     end_rec.adopt     = d_adopt;
@@ -432,15 +452,15 @@ module sw_seq_ingest #(
       ctrl_item.psn        = psn;
       ctrl_item.skip_count = SW_COUNT_W'(end_psn - psn);
     end
-    if (d_eof || d_adopt) begin
+    if (d_eof || d_adopt || d_cut) begin
       ctrl_push            = 1'b1;
       ctrl_item.frame      = d_eof && start_pending;
       ctrl_item.first      = frame_first;
-      ctrl_item.bank       = d_adopt ? d.desc.bank : frame_bank;
+      ctrl_item.bank       = (d_adopt || d_cut) ? d.desc.bank : frame_bank;
       ctrl_item.skip       = d_eof && refused && (frame_count != '0);
       ctrl_item.psn        = start_psn;
       ctrl_item.skip_count = frame_count;
-      ctrl_item.verdict    = !d_adopt;
+      ctrl_item.verdict    = d_eof;
       ctrl_item.commit     = end_commit;
       ctrl_item.invalidate = end_invalidate;
       ctrl_item.capture    = end_capture;
@@ -536,7 +556,7 @@ module sw_seq_ingest #(
         run_open      <= 1'b0;
         track         <= end_track;
       end
-      if (d_adopt) track <= end_track;
+      if (d_adopt || d_cut) track <= end_track;
 
       capture_pushed <= ctrl_push && ctrl_item.capture;
       captures       <= captures + CAPTURES_W'(capture_pushed) - CAPTURES_W'(capture_pop);
@@ -573,6 +593,8 @@ module sw_seq_ingest #(
       events               <= '0;
       events.abandoned     <= (d_sof || d_adopt) && start_abandon;
       events.suppressed    <= (d_eof || d_adopt) && end_suppress;
+
+      // A record of a cut without a frame is counted nowhere
       if ((d_eof || d_adopt) && end_record) begin
         events.frame_ok <= end_crc_ok;
         events.crc_err  <= !end_crc_ok;
@@ -603,16 +625,26 @@ module sw_seq_ingest #(
   assert property (@(posedge clk) disable iff (!rst_n) d_payload |-> in_frame);
   a_adopt_alone :
   assert property (@(posedge clk) disable iff (!rst_n) d_adopt |-> !d.beat && !in_frame);
+  a_cut_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    d_cut |-> !d.beat && !in_frame && !d.desc.adopt && !d.vrd_cut);
+  a_cut_record_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    d_cut |-> end_record && end_invalidate && !end_commit && !end_capture && end_rec.cut &&
+    !end_rec.crc_error && (end_track.open == track.open) && !end_track.clean);
+  a_cut_frame_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    d_eof && vrd_cut |-> end_record && end_rec.crc_error && end_rec.cut && !end_commit);
   a_desc_with_sof :
   assert property (@(posedge clk) disable iff (!rst_n)
-    d.desc_valid && !d.desc.adopt |-> d.beat && d.sof);
+    d.desc_valid && !d.desc.adopt && !d.desc.cut |-> d.beat && d.sof);
   a_bank_valid :
   assert property (@(posedge clk) disable iff (!rst_n) d_sof |-> bank[d.desc.bank].valid);
   a_pattern_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
     d_sof && track.open && !d.desc.first && !desc_miss_any |-> d.desc.bank == track.bank);
   a_one_ctrl_push :
-  assert property (@(posedge clk) disable iff (!rst_n) !(d_sof && (d_eof || d_adopt)));
+  assert property (@(posedge clk) disable iff (!rst_n) !(d_sof && (d_eof || d_adopt || d_cut)));
   a_psn_plus_one :
   assert property (@(posedge clk) disable iff (!rst_n) psn_plus_one == psn + 1'b1);
   a_capture_count :
@@ -627,7 +659,7 @@ module sw_seq_ingest #(
   assert property (@(posedge clk) disable iff (!rst_n) beat_overrun |-> psn != end_psn);
   a_one_item_kind :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {d_sof && start_invalidate && admit, beat_overrun, d_eof || d_adopt}
+      {d_sof && start_invalidate && admit, beat_overrun, d_eof || d_adopt || d_cut}
   ));
   a_length_pipeline :
   assert property (@(posedge clk) disable iff (!rst_n)

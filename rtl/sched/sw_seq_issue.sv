@@ -330,16 +330,21 @@ module sw_seq_issue #(
     if (!rst_n) begin
       rec_seen     <= 1'b0;
       rec_last_seq <= '0;
-    end else if (rec_valid) begin
+    end else if (rec_valid && !(rec.cut && !rec.crc_error)) begin
       rec_seen     <= 1'b1;
       rec_last_seq <= rec.seq;
     end
   end
 
+  // A record of a cut without a frame holds no SEQ of the stream
   a_records_in_frame_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rec_valid && rec_seen && (rec.miss != 4'd15) |->
+    rec_valid && rec_seen && (rec.miss != 4'd15) && !(rec.cut && !rec.crc_error) |->
       rec.seq == rec_last_seq + 1'b1 + SW_SEQ_W'(rec.miss));
+  a_cut_record_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_valid && rec.cut && !rec.crc_error |->
+      !rec.adopt && !rec.overrun && !rec.cmp_fail && rec.miss == '0 && rec.cap == SW_CAP_NONE);
   a_outcome_consumed :
   assert property (@(posedge clk) disable iff (!rst_n) window_end |-> !outcome_known);
 `endif

@@ -287,7 +287,7 @@ package tb_egress_pkg;
       pb        = f.payload_beats();
 
       check(sync_word == SW_SYNC_WORD, $sformatf("sync word %h", sync_word));
-      check(header[31:28] == 4'h0, $sformatf("seq %0d header reserved bits %h", f.seq, header));
+      check(header[31:29] == 3'h0, $sformatf("seq %0d header reserved bits %h", f.seq, header));
       check(header[27] == f.prov, $sformatf("seq %0d PROV %b", f.seq, header[27]));
       check(header[7:0] == f.seq, $sformatf("seq %0d header SEQ %h", f.seq, header[7:0]));
       check(header[16] == f.expect_record, $sformatf(
@@ -296,18 +296,19 @@ package tb_egress_pkg;
       if (header[16]) begin
         sw_record_t r;
         records_reported++;
-        last_rv_header = header & 32'h07FF_FF00;
+        last_rv_header = header & 32'h17FF_FF00;
         check(record_expect.size() != 0, $sformatf("seq %0d carries a record never given", f.seq));
         if (record_expect.size() != 0) begin
           r = record_expect.pop_front();
           check(
               header[15:8] == r.seq && header[17] == r.crc_error && header[18] == r.overrun &&
                 header[19] == r.cmp_fail && header[20] == r.adopt &&
-                header[24:21] == r.miss && header[26:25] == r.cap,
+                header[24:21] == r.miss && header[26:25] == r.cap && header[28] == r.cut,
               $sformatf("seq %0d record %h, expected RSEQ %h", f.seq, header, r.seq));
         end
       end else begin
-        check(header[26:8] == '0, $sformatf("seq %0d record bits without RV %h", f.seq, header));
+        check(header[28] == 1'b0 && header[26:8] == '0, $sformatf(
+              "seq %0d record bits without RV %h", f.seq, header));
       end
 
       for (int i = 0; i < pb; i++) begin

@@ -509,7 +509,7 @@ package tb_regs_pkg;
         vif.hunt_expired   <= 1'($urandom());
         vif.pattern_open   <= 1'($urandom());
         vif.capture_active <= 1'($urandom());
-        vif.last_record    <= $urandom() & 32'h07FF_FF00;
+        vif.last_record    <= $urandom() & 32'h17FF_FF00;
         @(posedge vif.clk);
         access (random_access(), 1'($urandom()));
       end

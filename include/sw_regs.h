@@ -107,6 +107,10 @@
 #define SW_HDR_CAP_SHIFT            25u
 #define SW_HDR_CAP_MASK             0x06000000u
 #define SW_HDR_PROV                 (1u << 27)
+#define SW_HDR_CUT                  (1u << 28)
+
+/* LAST_RECORD holds the record bits of the header in the same positions */
+#define SW_LAST_RECORD_MASK         0x17FFFF00u
 
 #define SW_CAP_NONE                 0u
 #define SW_CAP_CAPTURED             1u
@@ -200,5 +204,61 @@
 #define SW_LOG_PATTERN_MASK         0xFFFF0000u
 
 #define SW_NODE_REG(n, reg)         (SW_NODE_BASE(n) + (reg))
+
+/* -------------------------------------------------------------------------- */
+/* In-system source                                                           */
+/* -------------------------------------------------------------------------- */
+
+#define SW_SRC_CTRL                 0x000u
+#define SW_SRC_STATUS               0x004u
+#define SW_SRC_IRQ_STATUS           0x008u
+#define SW_SRC_IRQ_ENABLE           0x00Cu
+#define SW_SRC_BASE_ADDR            0x010u
+#define SW_SRC_FRAME_COUNT          0x014u
+#define SW_SRC_RETRY_LIMIT          0x018u
+#define SW_SRC_ERR_ADDR             0x01Cu
+#define SW_SRC_FRAMES_SENT          0x020u
+#define SW_SRC_REFETCHES            0x024u
+#define SW_SRC_CHECK_ERRORS         0x028u
+#define SW_SRC_RESP_ERRORS          0x02Cu
+#define SW_SRC_PIN_TIMEOUT          0x030u
+
+/* CTRL, write one */
+#define SW_SRC_CTRL_START           (1u << 0)
+#define SW_SRC_CTRL_ABORT           (1u << 1)
+
+/* STATUS */
+#define SW_SRC_STATUS_BUSY          (1u << 0)
+#define SW_SRC_STATUS_ACTIVE        (1u << 1)
+#define SW_SRC_STATUS_DONE          (1u << 2)
+#define SW_SRC_STATUS_ERROR         (1u << 3)
+#define SW_SRC_STATUS_ABORTED       (1u << 4)
+#define SW_SRC_STATUS_PIN_CUT       (1u << 5)
+#define SW_SRC_STATUS_CODE_SHIFT    8u
+#define SW_SRC_STATUS_CODE_MASK     0x00000700u
+
+/* STATUS ERR_CODE */
+#define SW_SRC_ERR_NONE             0u
+#define SW_SRC_ERR_CHECK            1u
+#define SW_SRC_ERR_RESPONSE         2u
+#define SW_SRC_ERR_LENGTH           3u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define SW_SRC_IRQ_DONE             (1u << 0)
+#define SW_SRC_IRQ_ERROR            (1u << 1)
+#define SW_SRC_IRQ_ABORTED          (1u << 2)
+#define SW_SRC_IRQ_ALL              0x00000007u
+
+/* BASE_ADDR holds a word address in byte units */
+#define SW_SRC_BASE_ADDR_MASK       0xFFFFFFFCu
+#define SW_SRC_FRAME_COUNT_MASK     0x0000FFFFu
+#define SW_SRC_FRAMES_SENT_MASK     0x0000FFFFu
+#define SW_SRC_RETRY_LIMIT_MASK     0x0000000Fu
+#define SW_SRC_RETRY_LIMIT_RESET    3u
+#define SW_SRC_PIN_TIMEOUT_MASK     0x0000FFFFu
+#define SW_SRC_PIN_TIMEOUT_RESET    1024u
+#define SW_SRC_PIN_TIMEOUT_MIN      8u
+
+#define SW_SRC_REG(reg)             (SW_BASE_SRC + (reg))
 
 #endif /* SW_REGS_H */

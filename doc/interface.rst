@@ -548,10 +548,14 @@ A run of the in-system source that waits for the pins gives them up after
 PIN_TIMEOUT cycles without a pin beat (section 16.5) and pulses
 ``pins_cut``. From the cycle after the pulse the framer sees no pin beat.
 Instead it feeds itself zero beats, one per cycle, until it holds no pin
-state, that is until ``idle`` would be high with the pins silent. Every
-frame in progress therefore ends at its own length, and a partial sync word
-or header is broken by the zero beats. The zero beats go through the framer
-as pin beats would, with these exceptions:
+state. The framer holds pin state while a frame it tracks still lacks beats,
+or while its newest beats are part of a sync word or of a header not yet
+checked (section 16.5). Every frame in progress therefore ends at its own
+length, and a partial sync word or header is broken by the zero beats. A
+frame whose last beat arrived before the pulse is not in progress. It keeps
+its own verdict and needs no zero beat, and ``idle`` rises once it has left
+the framer. The zero beats go through the framer as pin beats would, with
+these exceptions:
 
 * A delivered frame in progress at the pulse (a frame tracked in LOCKED or a
   provisional frame) is cut. It fails its CRC whatever its beats hold, and
@@ -570,10 +574,16 @@ as pin beats would, with these exceptions:
   no zero beat is fed.
 
 No zero beat can start a frame, because it cannot match the sync word. A
-CUT record is a transport error. It makes the open pattern unclean, so the
-pattern is not captured, and it makes unload invalid in every node (section
-7.2). Compare results of a cut frame are discarded with its failed verdict
-(section 9.1).
+header that holds a zero beat fails the header check whatever its fields
+hold, so a sync word from the pins cannot start a frame either. At a
+LOCKED boundary such a header drops lock as any failing candidate does
+(section 6.3). A cut adopted frame fails its CRC, so the framer then hunts
+from the beat after its last beat. A CUT record with CRCE clear belongs to
+no frame. It is counted in none of the global counters and raises no
+interrupt. A CUT record is a transport error. It makes the open pattern
+unclean, so the pattern is not captured, and it makes unload invalid in
+every node (section 7.2). Compare results of a cut frame are discarded with
+its failed verdict (section 9.1).
 
 7 Patterns
 ==========
@@ -1648,9 +1658,11 @@ completes or breaks what it holds with zero beats (section 6.7). ``active``
 then rises as above, at most F + 12 cycles after the pulse, where F is the
 number of beats that the open frame still lacked. A pin beat in the cycle in
 which the count would reach the limit restarts the count, so the pins are
-not given up in that cycle. Giving up the pins is a transport error,
-reported once in the egress records (section 10.3). It is not an error of
-the run, which goes on and ends with DONE as usual.
+not given up in that cycle. Once the pins are given up the run no longer
+waits for them and the count stays at zero, so ``pins_cut`` pulses at most
+once in a run. Giving up the pins is a transport error, reported once in
+the egress records (section 10.3). It is not an error of the run, which
+goes on and ends with DONE as usual.
 
 16.6 Abort and errors
 ---------------------

@@ -251,6 +251,7 @@ module sw_framer_relock #(
       .rst_n       (rst_n),
       .in_valid    (in_valid),
       .in_data     (in_data),
+      .pins_cut    (1'b0),
       .bank        (bank_use),
       .seq_window  (seq_window),
       .hunt_limit  (hunt_limit),

@@ -43,7 +43,8 @@ module sw_delin #(
     output logic                                   body_beat,
     output sw_pkg::sw_kind_e                       body_kind,
     output logic                                   frame_end,
-    output logic                                   crc_ok
+    output logic                                   crc_ok,
+    output logic               [       BODY_W-1:0] remain
 );
 
   import sw_pkg::*;
@@ -207,6 +208,7 @@ module sw_delin #(
   assign crc_ok    = (field_word == ~crc_q);
   assign idle      = (state_q == ST_IDLE);
   assign in_frame  = (state_q == ST_BODY);
+  assign remain    = remain_q;
 
   // Descriptor of the candidate accepted now
   always_comb begin

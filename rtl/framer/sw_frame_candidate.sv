@@ -7,7 +7,8 @@ module sw_frame_candidate #(
     parameter type bank_t = sw_build_pkg::bank_t,
     localparam int unsigned W = CFG.bus_width,
     localparam int unsigned PLEN_W = $clog2(CFG.packet_max) + 1,
-    localparam int unsigned BODY_W = sw_pkg::SW_COUNT_W + PLEN_W
+    localparam int unsigned BODY_W = sw_pkg::SW_COUNT_W + PLEN_W,
+    localparam int unsigned NEED_W = $clog2(32 / W + 1)
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
@@ -25,6 +26,9 @@ module sw_frame_candidate #(
     output sw_pkg::sw_header_t                s3_header,
     output logic               [  BODY_W-1:0] s3_body_beats,
     output logic               [        31:0] s3_header_crc,
+    output logic                              pipe_empty,
+    output logic                              sync_held,
+    output logic               [  NEED_W-1:0] sync_need,
     output logic                              empty
 );
 
@@ -229,8 +233,18 @@ module sw_frame_candidate #(
         (window_q[63-m*W-:32] == SW_SYNC_WORD);
   end
 
-  assign empty = !in_valid && !in_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q &&
-      (sync_begun == '0) && (sync_whole == '0);
+  assign pipe_empty = !in_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q;
+  assign sync_held  = (sync_begun != '0) || (sync_whole != '0);
+  assign empty      = !in_valid && pipe_empty && !sync_held;
+
+  // Beats that break the sync word in progress. One ends a partial sync
+  // word, while a whole one needs the rest of its header to be checked.
+  always_comb begin
+    sync_need = (sync_begun != '0) ? NEED_W'(1) : '0;
+    for (int m = WORD_BEATS - 1; m >= 0; m--) begin
+      if (sync_whole[m]) sync_need = NEED_W'(WORD_BEATS - m);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Outputs

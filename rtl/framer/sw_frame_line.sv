@@ -19,6 +19,7 @@ module sw_frame_line #(
     input  logic                           push_eof,
     input  logic                           push_crc_ok,
     input  logic                           push_adopt_rec,
+    input  logic                           push_cut,
     input  logic                           push_bank,
     input  logic             [      W-1:0] push_data,
     input  logic                           mark_window,
@@ -47,6 +48,7 @@ module sw_frame_line #(
     logic         eof;
     logic         crc_ok;
     logic         adopt_rec;
+    logic         cut;
     logic         bank;
     logic [W-1:0] data;
   } entry_t;
@@ -80,6 +82,7 @@ module sw_frame_line #(
     push_entry.eof       = push_eof;
     push_entry.crc_ok    = push_crc_ok;
     push_entry.adopt_rec = push_adopt_rec;
+    push_entry.cut       = push_cut;
     push_entry.bank      = push_bank;
     push_entry.data      = push_data;
   end
@@ -117,6 +120,8 @@ module sw_frame_line #(
   logic     vrd_hold_d;
   logic     vrd_ok_q;
   logic     vrd_ok_d;
+  logic     vrd_cut_q;
+  logic     vrd_cut_d;
   logic     record_after_q;
   logic     record_after_d;
 
@@ -126,26 +131,29 @@ module sw_frame_line #(
 
   // A gap at the head leaves together with the entry behind it, so that the
   // stalls below drain while the framer hunts or adopts
-  assign skip      = !head.keep && !head.adopt_rec &&
+  assign skip      = !head.keep && !head.adopt_rec && !head.cut &&
                      (occupancy > (PTR_W + 1)'(pending) + (PTR_W + 1)'(1'b1));
   assign sel       = skip ? behind : head;
 
-  // An adopted record waits one cycle when a verdict is already due. The
-  // record of a held frame rides on the failed provisional frame's last beat
-  // and leaves two cycles after it, after that frame's verdict, so no beat or
-  // record may leave in between.
+  // An adopted or CUT record waits one cycle when a verdict is already due.
+  // The record of a held frame rides on the failed provisional frame's last
+  // beat and leaves two cycles after it, after that frame's verdict, so no
+  // beat or record may leave in between. A CUT record entry is no beat, and
+  // its data holds the SEQ of its record.
   assign pop       = (occupancy > (PTR_W + 1)'(pending)) &&
-                     !(sel.adopt_rec && !sel.eof && vrd_hold_q) &&
-                     !(record_after_q && (sel.keep || sel.adopt_rec));
+                     !((sel.adopt_rec || sel.cut) && !sel.eof && vrd_hold_q) &&
+                     !(record_after_q && (sel.keep || sel.adopt_rec || sel.cut));
 
   always_comb begin
     out_d          = '0;
     vrd_hold_d     = 1'b0;
     vrd_ok_d       = vrd_ok_q;
+    vrd_cut_d      = vrd_cut_q;
     record_after_d = record_after_q && vrd_hold_q;
     if (vrd_hold_q) begin
       out_d.vrd_valid  = 1'b1;
       out_d.vrd_crc_ok = vrd_ok_q;
+      out_d.vrd_cut    = vrd_cut_q;
     end else if (record_after_q) begin
       out_d.desc_valid = 1'b1;
       out_d.desc       = adopt_desc_q;
@@ -167,10 +175,17 @@ module sw_frame_line #(
       if (sel.eof) begin
         vrd_hold_d     = 1'b1;
         vrd_ok_d       = sel.crc_ok;
+        vrd_cut_d      = sel.cut;
         record_after_d = sel.adopt_rec;
       end else if (sel.adopt_rec) begin
         out_d.desc_valid = 1'b1;
         out_d.desc       = adopt_desc_q;
+        out_d.vrd_valid  = 1'b1;
+        out_d.vrd_crc_ok = 1'b1;
+      end else if (sel.cut) begin
+        out_d.desc_valid = 1'b1;
+        out_d.desc.cut   = 1'b1;
+        out_d.desc.seq   = sel.data[SW_SEQ_W-1:0];
         out_d.vrd_valid  = 1'b1;
         out_d.vrd_crc_ok = 1'b1;
       end
@@ -184,6 +199,7 @@ module sw_frame_line #(
       out_bank_q     <= 1'b0;
       vrd_hold_q     <= 1'b0;
       vrd_ok_q       <= 1'b0;
+      vrd_cut_q      <= 1'b0;
       record_after_q <= 1'b0;
     end else begin
       rd_q           <= rd_q + (PTR_W + 1)'(skip) + (PTR_W + 1)'(pop);
@@ -191,6 +207,7 @@ module sw_frame_line #(
       out_bank_q     <= sel.bank;
       vrd_hold_q     <= vrd_hold_d;
       vrd_ok_q       <= vrd_ok_d;
+      vrd_cut_q      <= vrd_cut_d;
       record_after_q <= record_after_d;
     end
   end
@@ -276,16 +293,24 @@ module sw_frame_line #(
     (out_q.kind == chk_kind_q ? chk_run_q + 1 : 1) == WORD_BEATS);
   a_verdict_follows_eof :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.beat && out_q.eof |=> out_q.vrd_valid && !(out_q.desc_valid && out_q.desc.adopt));
+    out_q.beat && out_q.eof |=> out_q.vrd_valid &&
+    !(out_q.desc_valid && (out_q.desc.adopt || out_q.desc.cut)));
   a_verdict_has_eof :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.vrd_valid && !(out_q.desc_valid && out_q.desc.adopt) |-> $past(
+    out_q.vrd_valid && !(out_q.desc_valid && (out_q.desc.adopt || out_q.desc.cut)) |-> $past(
       out_q.beat && out_q.eof
   ));
   a_desc_placement :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_q.desc_valid |-> (out_q.beat && out_q.sof && !out_q.desc.adopt) ||
-    (!out_q.beat && out_q.desc.adopt && out_q.vrd_valid && out_q.vrd_crc_ok));
+    out_q.desc_valid |-> (out_q.beat && out_q.sof && !out_q.desc.adopt && !out_q.desc.cut) ||
+    (!out_q.beat && (out_q.desc.adopt != out_q.desc.cut) && out_q.vrd_valid &&
+     out_q.vrd_crc_ok && !out_q.vrd_cut));
+  a_cut_only_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push && push_cut |-> !push_keep || push_eof);
+  a_cut_verdict_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_q.vrd_cut |-> out_q.vrd_valid && !out_q.vrd_crc_ok);
   a_record_after_verdict :
   assert property (@(posedge clk) disable iff (!rst_n)
     record_after_q && !vrd_hold_q |-> out_d.desc_valid && out_d.desc.adopt && !out_d.beat);

@@ -44,6 +44,7 @@ module sw_frame_tracker #(
     output sw_pkg::sw_kind_e                       body_kind,
     output logic                                   frame_end,
     output logic                                   crc_ok,
+    output logic               [       BODY_W-1:0] remain,
     output fdesc_t                                 record,
     output logic                                   record_gap
 );
@@ -98,7 +99,8 @@ module sw_frame_tracker #(
       .body_beat    (body_beat),
       .body_kind    (body_kind),
       .frame_end    (frame_end),
-      .crc_ok       (crc_ok)
+      .crc_ok       (crc_ok),
+      .remain       (remain)
   );
 
   // --------------------------------------------------------------------------

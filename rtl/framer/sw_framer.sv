@@ -12,6 +12,7 @@ module sw_framer #(
     input  logic                                   rst_n,
     input  logic                                   in_valid,
     input  logic               [CFG.bus_width-1:0] in_data,
+    input  logic                                   pins_cut,
     input  bank_t              [              1:0] bank,
     input  logic               [              7:0] seq_window,
     input  logic               [             23:0] hunt_limit,
@@ -35,6 +36,7 @@ module sw_framer #(
   localparam int unsigned BODY_W = SW_COUNT_W + PLEN_W;
   localparam int unsigned FRESH_W = $clog2(WINDOW_BEATS);
   localparam logic [FRESH_W-1:0] PENDING_FULL = FRESH_W'(WINDOW_BEATS - 1);
+  localparam int unsigned NEED_W = $clog2(WORD_BEATS + 1);
 
   typedef enum logic [1:0] {
     F_HUNT   = 2'd0,
@@ -50,6 +52,7 @@ module sw_framer #(
     logic         eof;
     logic         crc_ok;
     logic         adopt_rec;
+    logic         cut;
     logic         bank;
     logic [W-1:0] data;
   } entry_t;
@@ -77,7 +80,11 @@ module sw_framer #(
   sw_header_t              s3_header;
   logic       [BODY_W-1:0] s3_body_beats;
   logic       [      31:0] s3_header_crc;
+  logic                    pipe_empty;
+  logic                    sync_held;
+  logic       [NEED_W-1:0] sync_need;
   logic                    input_empty;
+  logic                    fill_beat;
 
   sw_frame_candidate #(
       .CFG   (CFG),
@@ -85,8 +92,8 @@ module sw_framer #(
   ) u_candidate (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (in_valid),
-      .in_data      (in_data),
+      .in_valid     (in_valid || fill_beat),
+      .in_data      (fill_beat ? '0 : in_data),
       .bank         (bank),
       .seq_window   (seq_window),
       .ref_seq      (ref_seq_q),
@@ -99,6 +106,9 @@ module sw_framer #(
       .s3_header    (s3_header),
       .s3_body_beats(s3_body_beats),
       .s3_header_crc(s3_header_crc),
+      .pipe_empty   (pipe_empty),
+      .sync_held    (sync_held),
+      .sync_need    (sync_need),
       .empty        (input_empty)
   );
 
@@ -124,9 +134,11 @@ module sw_framer #(
   sw_kind_e        trk_body_kind     [2];
   logic     [ 1:0] trk_frame_end;
   logic     [ 1:0] trk_crc_ok;
+  logic     [ 1:0][BODY_W-1:0] trk_remain;
   fdesc_t   [ 1:0] trk_record;
   logic     [ 1:0] trk_record_gap;
   logic            adopt_waived;
+  logic            fill_busy_q;
 
   // The waiver ends in the cycle that lock returns, one cycle ahead of the
   // register, so that a boundary that fails in that cycle hunts under the
@@ -151,7 +163,7 @@ module sw_framer #(
         .beat_valid   (s3_valid),
         .beat_data    (s3_data),
         .sync_match   (s3_sync),
-        .header_ok    (s3_header_ok),
+        .header_ok    (s3_header_ok && !fill_busy_q),
         .primary      (1'(t) == prim_q),
         .window_ok    (window_ok),
         .header       (s3_header),
@@ -181,6 +193,7 @@ module sw_framer #(
         .body_kind    (trk_body_kind[t]),
         .frame_end    (trk_frame_end[t]),
         .crc_ok       (trk_crc_ok[t]),
+        .remain       (trk_remain[t]),
         .record       (trk_record[t]),
         .record_gap   (trk_record_gap[t])
     );
@@ -209,6 +222,7 @@ module sw_framer #(
   logic     s_frame_end;
   logic     s_crc_ok;
   logic     s_passed;
+  logic     p_in_frame;
 
   assign shadow          = !prim_q;
   assign p_accept        = trk_accept[prim_q];
@@ -229,6 +243,57 @@ module sw_framer #(
   assign s_frame_end     = trk_frame_end[shadow];
   assign s_crc_ok        = trk_crc_ok[shadow];
   assign s_passed        = s_frame_end && s_crc_ok;
+  assign p_in_frame      = trk_in_frame[prim_q];
+
+  // --------------------------------------------------------------------------
+  // Pin cut and zero fill
+  // --------------------------------------------------------------------------
+
+  // The pulse comes after at least eight cycles without a beat, so the
+  // candidate pipeline is empty and the state below is settled. Zero beats
+  // then complete the frame in progress or break the sync word. Once they
+  // have passed the pipeline the state is checked again, because the zero
+  // beats can only break a sync word that they do not form themselves.
+  logic              cut_start;
+  logic              cut_held;
+  logic [BODY_W-1:0] cut_need;
+  logic              cut_delivered;
+  logic              cut_record;
+  logic [SW_SEQ_W-1:0] cut_seq;
+  logic              cut_frame_q;
+  logic [BODY_W-1:0] fill_left_q;
+  logic              fill_check;
+
+  assign cut_start     = pins_cut && !fill_busy_q;
+  assign cut_held      = p_in_frame || sync_held;
+  assign cut_need      = p_in_frame ? trk_remain[prim_q] : BODY_W'(sync_need);
+  assign cut_delivered = cut_start && p_in_frame && (fstate_q inside {F_PROV, F_LOCKED});
+  assign cut_record    = cut_start && cut_held && !cut_delivered;
+  assign cut_seq       = (p_in_frame && (fstate_q == F_ADOPT)) ? p_frame_desc.seq : '0;
+  assign fill_beat     = fill_busy_q && (fill_left_q != '0);
+  assign fill_check    = fill_busy_q && (fill_left_q == '0) && pipe_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_busy_q <= 1'b0;
+      fill_left_q <= '0;
+    end else if (cut_start) begin
+      fill_busy_q <= cut_held;
+      fill_left_q <= cut_held ? cut_need : '0;
+    end else if (fill_beat) begin
+      fill_left_q <= fill_left_q - 1'b1;
+    end else if (fill_check) begin
+      fill_busy_q <= cut_held;
+      fill_left_q <= cut_need;
+    end
+  end
+
+  // The frame in progress at the pulse fails whatever its beats hold
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cut_frame_q <= 1'b0;
+    else if (cut_start && p_in_frame) cut_frame_q <= 1'b1;
+    else if (s3_valid && p_frame_end) cut_frame_q <= 1'b0;
+  end
 
   // --------------------------------------------------------------------------
   // Lock control
@@ -289,9 +354,10 @@ module sw_framer #(
           end
         end
 
+        // A cut provisional frame counts as a LOCKED frame that failed
         F_PROV: begin
           if (p_frame_end) begin
-            if (p_crc_ok) begin
+            if (p_crc_ok || cut_frame_q) begin
               ref_load       = 1'b1;
               p_cmd_boundary = 1'b1;
               s_cmd_idle     = 1'b1;
@@ -352,7 +418,7 @@ module sw_framer #(
 
         F_ADOPT: begin
           if (p_frame_end) begin
-            if (p_crc_ok) begin
+            if (p_crc_ok && !cut_frame_q) begin
               ref_load       = 1'b1;
               adopt_done     = 1'b1;
               p_cmd_boundary = 1'b1;
@@ -377,12 +443,17 @@ module sw_framer #(
     cmd_shadow[shadow]   = s_cmd_shadow;
     cmd_boundary[shadow] = s_cmd_boundary;
     cmd_hunt[shadow]     = s_cmd_hunt;
+
+    // The second tracker of a cut provisional frame is discarded
+    if (cut_start && (fstate_q == F_PROV)) cmd_idle[shadow] = 1'b1;
   end
 
   // Frame passed by the second tracker, waiting for the provisional verdict.
   // The tracker keeps its descriptor until it accepts again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      held_q <= 1'b0;
+    end else if (cut_start) begin
       held_q <= 1'b0;
     end else if (s3_valid) begin
       if ((fstate_q == F_PROV) && !p_frame_end && s_frame_end) held_q <= s_crc_ok;
@@ -481,14 +552,18 @@ module sw_framer #(
     push_entry      = '0;
     push_entry.data = s3_data;
     push_entry.bank = p_frame_desc.bank;
-    if (deliver_accept) begin
+    if (cut_record) begin
+      push_entry.cut  = 1'b1;
+      push_entry.data = W'(cut_seq);
+    end else if (deliver_accept) begin
       push_entry.keep = 1'b1;
       push_entry.kind = SW_KIND_HEADER;
     end else if (p_body_beat && (fstate_q inside {F_PROV, F_LOCKED})) begin
       push_entry.keep      = 1'b1;
       push_entry.kind      = p_body_kind;
       push_entry.eof       = p_frame_end;
-      push_entry.crc_ok    = p_crc_ok;
+      push_entry.crc_ok    = p_crc_ok && !cut_frame_q;
+      push_entry.cut       = p_frame_end && cut_frame_q;
       push_entry.adopt_rec = held_adopt;
     end else if (adopt_done) begin
       push_entry.adopt_rec = 1'b1;
@@ -499,7 +574,9 @@ module sw_framer #(
   // frame and are held back in the line
   always_comb begin
     pending_d = pending_q;
-    if (s3_valid) begin
+    if (cut_record) begin
+      pending_d = '0;
+    end else if (s3_valid) begin
       if (deliver_accept || adopt_accept || p_body_beat) pending_d = '0;
       else if (pending_q != PENDING_FULL) pending_d = pending_q + FRESH_W'(1'b1);
     end
@@ -522,12 +599,13 @@ module sw_framer #(
   ) u_line (
       .clk           (clk),
       .rst_n         (rst_n),
-      .push          (s3_valid),
+      .push          (s3_valid || cut_record),
       .push_keep     (push_entry.keep),
       .push_kind     (push_entry.kind),
       .push_eof      (push_entry.eof),
       .push_crc_ok   (push_entry.crc_ok),
       .push_adopt_rec(push_entry.adopt_rec),
+      .push_cut      (push_entry.cut),
       .push_bank     (push_entry.bank),
       .push_data     (push_entry.data),
       .mark_window   (s3_valid && deliver_accept),
@@ -597,7 +675,8 @@ module sw_framer #(
   // Idle input
   // --------------------------------------------------------------------------
 
-  assign frame_closed = p_frame_end && ((fstate_q == F_LOCKED) || ((fstate_q == F_PROV) && p_crc_ok));
+  assign frame_closed = p_frame_end && ((fstate_q == F_LOCKED) ||
+                                        ((fstate_q == F_PROV) && (p_crc_ok || cut_frame_q)));
   assign idle         = input_empty && (in_use == '0);
 
   // --------------------------------------------------------------------------
@@ -689,6 +768,39 @@ module sw_framer #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (fstate_q == F_LOCKED) && s3_valid && trk_accept_hunt[prim_q] |->
     trk_accept_desc[prim_q].miss_unknown == !ref_valid_q);
+
+  // Pin cut
+  logic       chk_cut_out;
+  logic [1:0] chk_cut_due_q;
+
+  assign chk_cut_out = (out.vrd_valid && out.vrd_cut) || (out.desc_valid && out.desc.cut);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_cut_due_q <= '0;
+    else chk_cut_due_q <= chk_cut_due_q + 2'(cut_start && cut_held) - 2'(chk_cut_out);
+  end
+
+  a_cut_after_quiet_input :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pins_cut |-> pipe_empty && !in_valid && !fill_busy_q);
+  a_fill_only_after_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_beat |-> !in_valid && (cut_held || !pipe_empty));
+  a_fill_starts_no_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_busy_q |-> !(s3_valid && |trk_accept));
+  a_fill_ends_without_pin_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $fell(fill_busy_q) |-> pipe_empty && !sync_held && !p_in_frame);
+  a_cut_records_due :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_cut_due_q <= 2'd1);
+  a_cut_record_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_cut_out |-> chk_cut_due_q == 2'd1);
+  a_cut_record_paid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cut_start && cut_held |-> chk_cut_due_q == 2'd0);
+  a_cut_record_before_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    idle |-> chk_cut_due_q == 2'd0 || chk_cut_out);
 `endif
 
 endmodule

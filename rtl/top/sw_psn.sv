@@ -296,6 +296,7 @@ module sw_psn #(
       .rst_n       (clk_rst_n),
       .in_valid    (framer_in_valid),
       .in_data     (framer_in_data),
+      .pins_cut    (pins_cut),
       .bank        (bank),
       .seq_window  (seq_window),
       .hunt_limit  (hunt_limit),

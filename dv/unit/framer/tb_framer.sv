@@ -20,6 +20,7 @@ module tb_framer;
       .rst_n       (vif.rst_n),
       .in_valid    (vif.in_valid),
       .in_data     (vif.in_data),
+      .pins_cut    (vif.pins_cut),
       .bank        (vif.bank),
       .seq_window  (vif.seq_window),
       .hunt_limit  (vif.hunt_limit),
@@ -165,6 +166,7 @@ module tb_framer;
     sc_multi_bit            multi;
     sc_reset_mid_frame      mid_reset;
     sc_random               random;
+    sc_cut                  cut;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     $display("tb_framer: W=%0d seed=%0d", BUS_W, seed);
@@ -260,6 +262,20 @@ module tb_framer;
       random = new($sformatf("random_%0d", k), seed * 1000 + 17 + k, 200);
       run(random);
     end
+    cut = new("cut_locked_frame", seed + 50, CUT_LOCKED);
+    run(cut);
+    cut = new("cut_provisional_frame", seed + 51, CUT_PROV);
+    run(cut);
+    cut = new("cut_sync_word", seed + 52, CUT_SYNC);
+    run(cut);
+    if (WORD_BEATS > 1) begin
+      cut = new("cut_header", seed + 53, CUT_HEADER);
+      run(cut);
+    end
+    cut = new("cut_adoption", seed + 54, CUT_ADOPT);
+    run(cut);
+    cut = new("cut_no_pin_state", seed + 55, CUT_NONE);
+    run(cut);
 `endif
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -8,6 +8,7 @@ interface framer_if (
 
   logic                                         rst_n;
   logic                                         in_valid;
+  logic                                         pins_cut;
   logic                   [sw_build_pkg::W-1:0] in_data;
   sw_build_pkg::bank_t    [                1:0] bank;
   logic                   [                7:0] seq_window;

@@ -183,6 +183,59 @@ package tb_framer_pkg;
     function int length();
       return beats.size();
     endfunction
+
+    // Sets the last four payload bytes so that the CRC field is zero, so a
+    // frame cut before its CRC field would pass on zero beats alone
+    function void zero_crc();
+      bit [31:0] column[32];
+      bit [31:0] base;
+      bit [31:0] rows  [32];
+      bit        rhs   [32];
+      bit [31:0] x;
+      tail(32'd0);
+      base = crc;
+      for (int i = 0; i < 32; i++) begin
+        tail(32'd1 << i);
+        column[i] = crc ^ base;
+      end
+      // Rows are CRC bits, columns the tail bits, solved over GF(2)
+      for (int r = 0; r < 32; r++) begin
+        for (int i = 0; i < 32; i++) rows[r][i] = column[i][r];
+        rhs[r] = base[r];
+      end
+      for (int c = 0; c < 32; c++) begin
+        int pivot;
+        pivot = -1;
+        for (int r = c; r < 32; r++) if (rows[r][c]) begin
+          pivot = r;
+          break;
+        end
+        if (pivot < 0) $fatal(1, "CRC tail has no solution");
+        {rows[c], rows[pivot]} = {rows[pivot], rows[c]};
+        {rhs[c], rhs[pivot]}   = {rhs[pivot], rhs[c]};
+        for (int r = 0; r < 32; r++) begin
+          if (r != c && rows[r][c]) begin
+            rows[r] ^= rows[c];
+            rhs[r] ^= rhs[c];
+          end
+        end
+      end
+      for (int i = 0; i < 32; i++) x[i] = rhs[i];
+      tail(x);
+      if (crc != 32'd0) $fatal(1, "CRC tail solved to %h", crc);
+    endfunction
+
+    function void tail(bit [31:0] value);
+      int bytes;
+      bytes = payload.size() * BUS_W / 8;
+      if (bytes < 4) $fatal(1, "payload too short for a CRC tail");
+      for (int k = 0; k < 4; k++) begin
+        int at;
+        at = bytes - 4 + k;
+        payload[at/(BUS_W/8)][8*(at%(BUS_W/8))+:8] = value[8*k+:8];
+      end
+      finish();
+    endfunction
   endclass
 
   // --------------------------------------------------------------------------
@@ -192,19 +245,33 @@ package tb_framer_pkg;
   typedef struct {
     bit    valid;
     beat_t data;
+    bit    cut;
   } item_t;
 
   class stream;
     item_t items    [$];
     int    beat_item[$];
+    int    cut_item  = -1;
 
     function void beat(beat_t b);
-      items.push_back('{1'b1, b});
+      items.push_back('{1'b1, b, 1'b0});
       beat_item.push_back(items.size() - 1);
     endfunction
 
     function void idle(int n);
-      repeat (n) items.push_back('{1'b0, '0});
+      repeat (n) items.push_back('{1'b0, '0, 1'b0});
+    endfunction
+
+    // The pins are given up: a pins_cut pulse without a beat
+    function void cut();
+      cut_item = items.size();
+      items.push_back('{1'b0, '0, 1'b1});
+    endfunction
+
+    // The first n beats of a frame
+    function void add_partial(frame f, int n);
+      f.start = beat_item.size();
+      for (int k = 0; k < n; k++) beat(f.beats[k]);
     endfunction
 
     function void add_frame(frame f, rng r, int idle_percent = 0, int max_idle = 3);
@@ -256,7 +323,8 @@ package tb_framer_pkg;
   typedef enum int {
     EV_BEAT,
     EV_VERDICT,
-    EV_ADOPT
+    EV_ADOPT,
+    EV_CUT
   } ev_kind_e;
 
   typedef struct {
@@ -267,6 +335,7 @@ package tb_framer_pkg;
     bit       eof;
     fdesc_t   desc;
     bit       crc_ok;
+    bit       cut;
   } fevent_t;
 
   typedef struct {
@@ -275,6 +344,7 @@ package tb_framer_pkg;
     bit       adopt;
     bit [7:0] miss;
     bit       miss_unknown;
+    bit       cut;
   } frecord_t;
 
   function automatic string event_text(fevent_t e);
@@ -290,19 +360,21 @@ package tb_framer_pkg;
               " desc=%p", e.desc
           ) : ""
       );
-      EV_VERDICT: return $sformatf("verdict crc_ok=%0b", e.crc_ok);
+      EV_VERDICT: return $sformatf("verdict crc_ok=%0b cut=%0b", e.crc_ok, e.cut);
+      EV_CUT: return $sformatf("cut record seq=%0d", e.desc.seq);
       default: return $sformatf("adopted desc=%p", e.desc);
     endcase
   endfunction
 
   function automatic string record_text(frecord_t r);
     return $sformatf(
-        "{seq %0d crc_ok %0b adopt %0b miss %0d unknown %0b}",
+        "{seq %0d crc_ok %0b adopt %0b miss %0d unknown %0b cut %0b}",
         r.seq,
         r.crc_ok,
         r.adopt,
         r.miss,
-        r.miss_unknown
+        r.miss_unknown,
+        r.cut
     );
   endfunction
 
@@ -316,13 +388,18 @@ package tb_framer_pkg;
       case (e.kind)
         EV_BEAT: if (e.sof) open_desc = e.desc;
         EV_VERDICT: begin
-          if (!open_desc.prov || e.crc_ok) begin
-            r = '{open_desc.seq, e.crc_ok, 1'b0, open_desc.miss, open_desc.miss_unknown};
+          // A cut provisional frame is recorded, not taken as a false sync
+          if (!open_desc.prov || e.crc_ok || e.cut) begin
+            r = '{open_desc.seq, e.crc_ok, 1'b0, open_desc.miss, open_desc.miss_unknown, e.cut};
             records.push_back(r);
           end
         end
+        EV_CUT: begin
+          r = '{e.desc.seq, 1'b1, 1'b0, 8'd0, 1'b0, 1'b1};
+          records.push_back(r);
+        end
         default: begin
-          r = '{e.desc.seq, 1'b1, 1'b1, e.desc.miss, e.desc.miss_unknown};
+          r = '{e.desc.seq, 1'b1, 1'b1, e.desc.miss, e.desc.miss_unknown, 1'b0};
           records.push_back(r);
         end
       endcase
@@ -453,14 +530,109 @@ package tb_framer_pkg;
     bit             hunting;
     longint         hunt_start;
 
+    // Pin cut. The first pass runs on the pin beats alone and tells what the
+    // framer holds at the pulse, which gives the zero beats of the second.
+    typedef enum int {
+      STOP_SEARCH,
+      STOP_FRAME,
+      STOP_ADOPT
+    } stop_e;
+
+    int             items_total;
+    int             cut_cycle;
+    int             n_cut;
+    int             fill_n;
+    bit             cut_rules;
+    bit             last_cut;
+    bit             cut_pending;
+    bit       [7:0] cut_seq;
+    int             last_clear;
+    stop_e          stop;
+    int             stop_end;
+    bit       [7:0] stop_seq;
+    beat_t          b_all          [$];
+    int             cyc_all        [$];
+
     function new(fr_config c, stream s);
       cfg = c;
       foreach (s.beat_item[i]) begin
         b.push_back(s.items[s.beat_item[i]].data);
         cyc.push_back(s.beat_item[i]);
       end
-      n = b.size();
-      lm = new(n, s.items.size(), cyc);
+      n           = b.size();
+      items_total = s.items.size();
+      cut_cycle   = s.cut_item;
+      n_cut       = 0;
+      foreach (cyc[i]) if (cut_cycle >= 0 && cyc[i] < cut_cycle) n_cut = i + 1;
+      fill_n    = 0;
+      cut_rules = 0;
+      lm        = new(n, items_total, cyc);
+    endfunction
+
+    function bit is_fill(int i);
+      return cut_rules && i >= n_cut && i < n_cut + fill_n;
+    endfunction
+
+    // The frame at j of length len lacked beats at the pulse
+    function bit cut_inside(int j, int len);
+      return cut_rules && j < n_cut && j + len - 1 >= n_cut;
+    endfunction
+
+    // Zero beats that break a sync word or header in progress at the pulse:
+    // one ends a partial sync word, and a whole sync word needs the rest of
+    // its header, whose check then fails
+    function int sync_need();
+      int since;
+      int need;
+      since = n_cut - 1 - last_clear;
+      need  = 0;
+      for (int k = 1; k < WORD_BEATS; k++) begin
+        bit match;
+        match = since >= k;
+        for (int t = 0; t < k && match; t++)
+          if (b[n_cut-k+t] != SW_SYNC_WORD[t*BUS_W+:BUS_W]) match = 0;
+        if (match && need < 1) need = 1;
+      end
+      for (int m = 0; m < WORD_BEATS; m++) begin
+        if (since >= WORD_BEATS + m && n_cut - m - WORD_BEATS >= 0 &&
+            word_at(n_cut - m - WORD_BEATS) == SW_SYNC_WORD && need < WORD_BEATS - m)
+          need = WORD_BEATS - m;
+      end
+      return need;
+    endfunction
+
+    function void emit_cut(bit [7:0] seq);
+      fevent_t ev;
+      fdesc_t  d;
+      d     = '0;
+      d.seq = seq;
+      d.cut = 1;
+      ev = '{
+          kind: EV_CUT,
+          data: '0,
+          beat_kind: SW_KIND_SYNC,
+          sof: 0,
+          eof: 0,
+          desc: d,
+          crc_ok: 1,
+          cut: 1
+      };
+      events.push_back(ev);
+    endfunction
+
+    // The CUT record without a frame leaves ahead of any frame after the cut
+    function void flush_cut(int start);
+      if (cut_pending && start >= n_cut) begin
+        emit_cut(cut_seq);
+        cut_pending = 0;
+      end
+    endfunction
+
+    function void stop_at(stop_e kind, int last, bit [7:0] seq);
+      stop     = kind;
+      stop_end = last;
+      stop_seq = seq;
+      flush_cut(n);
     endfunction
 
     function bit settled(int e);
@@ -482,10 +654,12 @@ package tb_framer_pkg;
       return word_at(j + WORD_BEATS);
     endfunction
 
-    // Sync, HCRC, RSVD, bank and COUNT, the parts common to both lock states
+    // Sync, HCRC, RSVD, bank and COUNT, the parts common to both lock states.
+    // A header that holds a zero beat of the cut fails.
     function bit basic_ok(int j);
       sw_header_t h;
       if (j + WINDOW_BEATS > n) return 0;
+      for (int i = j; i < j + WINDOW_BEATS; i++) if (is_fill(i)) return 0;
       if (word_at(j) != SW_SYNC_WORD) return 0;
       h = header_at(j);
       if (ref_crc::hcrc(h) != h.hcrc || h.reserved) return 0;
@@ -584,7 +758,8 @@ package tb_framer_pkg;
           sof: 0,
           eof: 0,
           desc: d,
-          crc_ok: 1
+          crc_ok: 1,
+          cut: 0
       };
       events.push_back(ev);
       pattern_take(d);
@@ -602,7 +777,8 @@ package tb_framer_pkg;
           sof: 0,
           eof: 0,
           desc: '0,
-          crc_ok: 0
+          crc_ok: 0,
+          cut: 0
       };
       lm.keep[i] = 1;
       lm.eof[i]  = (pos == len - 1);
@@ -626,7 +802,9 @@ package tb_framer_pkg;
         if (j + k >= n) return 0;
         emit_beat(j + k, k, len, d);
       end
-      crc_ok = frame_crc_ok(j, len);
+      // A frame that the pins left unfinished is cut and fails
+      last_cut = cut_inside(j, len);
+      crc_ok   = frame_crc_ok(j, len) && !last_cut;
       e = '{
           kind: EV_VERDICT,
           data: '0,
@@ -634,13 +812,66 @@ package tb_framer_pkg;
           sof: 0,
           eof: 0,
           desc: '0,
-          crc_ok: crc_ok
+          crc_ok: crc_ok,
+          cut: last_cut
       };
+
       events.push_back(e);
       return 1;
     endfunction
 
     function void run();
+      if (cut_cycle < 0) begin
+        run_pass();
+        return;
+      end
+      b_all   = b;
+      cyc_all = cyc;
+      b       = b_all[0:n_cut-1];
+      cyc     = cyc_all[0:n_cut-1];
+      n       = n_cut;
+      lm      = new(n, items_total, cyc);
+      run_pass();
+
+      cut_pending = 0;
+      cut_seq     = 0;
+      case (stop)
+        STOP_FRAME: fill_n = stop_end - n_cut + 1;
+        STOP_ADOPT: begin
+          fill_n = stop_end - n_cut + 1;
+        end
+        default: begin
+          fill_n      = sync_need();
+          cut_pending = (fill_n != 0);
+        end
+      endcase
+
+      // Second pass with the zero beats, one per cycle after the pulse
+      b.delete();
+      cyc.delete();
+      for (int i = 0; i < n_cut; i++) begin
+        b.push_back(b_all[i]);
+        cyc.push_back(cyc_all[i]);
+      end
+      for (int k = 0; k < fill_n; k++) begin
+        b.push_back('0);
+        cyc.push_back(cut_cycle + 1 + k);
+      end
+      for (int i = n_cut; i < b_all.size(); i++) begin
+        if (cyc_all[i] <= cut_cycle + fill_n) $fatal(1, "beat %0d overlaps the zero beats", i);
+        b.push_back(b_all[i]);
+        cyc.push_back(cyc_all[i]);
+      end
+      n = b.size();
+      events.delete();
+      accepts.delete();
+      relock_beat.delete();
+      lm        = new(n, items_total, cyc);
+      cut_rules = 1;
+      run_pass();
+    endfunction
+
+    function void run_pass();
       int           hunt_from;
       int           fence;
       int           boundary;
@@ -664,6 +895,9 @@ package tb_framer_pkg;
       hunt_start     = 0;
       lock_losses    = 0;
       header_rejects = 0;
+      last_clear     = -1;
+      last_cut       = 0;
+      stop           = STOP_SEARCH;
 
       forever begin
         case (mode)
@@ -686,7 +920,11 @@ package tb_framer_pkg;
                 break;
               end
             end
-            if (found < 0) return;
+            if (found < 0) begin
+              stop_at(STOP_SEARCH, n, 0);
+              return;
+            end
+            flush_cut(found);
             accepts.push_back(d.bank);
 
             // Overlaps the beats of a failed provisional frame
@@ -747,8 +985,13 @@ package tb_framer_pkg;
               shadow_from = k + frame_length(k);
             end
 
-            if (!deliver(found, d, crc_ok)) return;
-            if (crc_ok) begin
+            if (!deliver(found, d, crc_ok)) begin
+              stop_at(STOP_FRAME, e, d.seq);
+              return;
+            end
+            // A cut provisional frame is taken as a LOCKED frame that failed
+            if (crc_ok || last_cut) begin
+              last_clear = e;
               ref_valid = 1;
               ref_seq   = d.seq;
               next_seq  = d.seq + 1;
@@ -792,8 +1035,12 @@ package tb_framer_pkg;
             bit     crc_ok;
             int     h;
             h = boundary + WINDOW_BEATS - 1;
-            if (h >= n) return;
+            if (h >= n) begin
+              stop_at(STOP_SEARCH, n, 0);
+              return;
+            end
             if (lock_ok(boundary, next_seq, d)) begin
+              flush_cut(boundary);
               accepts.push_back(d.bank);
               // Sync word inside a failed provisional frame, after a held frame
               if (boundary <= fence) begin
@@ -804,7 +1051,11 @@ package tb_framer_pkg;
                 continue;
               end
               pattern_take(d);
-              if (!deliver(boundary, d, crc_ok)) return;
+              if (!deliver(boundary, d, crc_ok)) begin
+                stop_at(STOP_FRAME, boundary + frame_length(boundary) - 1, d.seq);
+                return;
+              end
+              last_clear = boundary + frame_length(boundary) - 1;
               ref_valid = 1;
               ref_seq   = d.seq;
               next_seq  = d.seq + 1;
@@ -825,9 +1076,17 @@ package tb_framer_pkg;
             int e;
             len = frame_length(adopt_at);
             e   = adopt_at + len - 1;
-            if (e >= n) return;
+            if (e >= n) begin
+              stop_at(STOP_ADOPT, e, adopt_desc.seq);
+              return;
+            end
             primary_body(adopt_at + WINDOW_BEATS - 1, e);
-            if (frame_crc_ok(adopt_at, len)) begin
+            // A cut adoption gets its CUT record at the pulse and no ADOPT record
+            if (cut_inside(adopt_at, len)) begin
+              emit_cut(adopt_desc.seq);
+              hunt_from = e + 1;
+              mode      = M_HUNT;
+            end else if (frame_crc_ok(adopt_at, len)) begin
               lm.rec[e] = 1;
               adopt_record(adopt_desc, adopt_waived);
               boundary = e + 1;
@@ -944,10 +1203,24 @@ package tb_framer_pkg;
               sof: 0,
               eof: 0,
               desc: out.desc,
-              crc_ok: out.vrd_crc_ok
+              crc_ok: out.vrd_crc_ok,
+              cut: out.vrd_cut
           };
           if (!out.vrd_crc_ok) error("adopted record with a failing verdict");
           if (!in_use[out.desc.bank]) error("bank of an adopted frame not in use at its verdict");
+        end else if (out.desc_valid && out.desc.cut) begin
+          if (out.beat) error("cut record together with a beat");
+          e = '{
+              kind: EV_CUT,
+              data: '0,
+              beat_kind: SW_KIND_SYNC,
+              sof: 0,
+              eof: 0,
+              desc: out.desc,
+              crc_ok: out.vrd_crc_ok,
+              cut: 1
+          };
+          if (!out.vrd_crc_ok || out.vrd_cut) error("cut record with a failing or cut verdict");
         end else begin
           if (!verdict_due) error("verdict without an eof beat");
           verdict_due = 0;
@@ -958,13 +1231,15 @@ package tb_framer_pkg;
               sof: 0,
               eof: 0,
               desc: '0,
-              crc_ok: out.vrd_crc_ok
+              crc_ok: out.vrd_crc_ok,
+              cut: out.vrd_cut
           };
         end
         compare(e);
       end else if (out.desc_valid && !out.beat) begin
         error("descriptor without a beat or verdict");
       end
+      if (out.vrd_cut && !out.vrd_valid) error("cut flag without a verdict");
 
       if (out.beat) begin
         e = '{
@@ -974,7 +1249,8 @@ package tb_framer_pkg;
             sof: out.sof,
             eof: out.eof,
             desc: out.sof ? out.desc : '0,
-            crc_ok: 0
+            crc_ok: 0,
+            cut: 0
         };
         if (out.sof != out.desc_valid) error("sof and desc_valid differ");
         if (out.sof) begin
@@ -1095,6 +1371,7 @@ package tb_framer_pkg;
       vif.rst_n    = 0;
       vif.in_valid = 0;
       vif.in_data  = '0;
+      vif.pins_cut = 0;
       repeat (cycles) @(negedge vif.clk);
     endtask
 
@@ -1102,10 +1379,12 @@ package tb_framer_pkg;
       foreach (s.items[i]) begin
         vif.in_valid = s.items[i].valid;
         vif.in_data  = s.items[i].data;
+        vif.pins_cut = s.items[i].cut;
         @(negedge vif.clk);
       end
       vif.in_valid = 0;
       vif.in_data  = '0;
+      vif.pins_cut = 0;
     endtask
 
     task idle(int cycles);

@@ -1050,4 +1050,161 @@ package tb_framer_tests_pkg;
     endfunction
   endclass
 
+  // --------------------------------------------------------------------------
+  // Pins given up
+  // --------------------------------------------------------------------------
+
+  // The pins stop and the in-system source gives them up with pins_cut after
+  // more than eight quiet cycles, inside a LOCKED frame (LOCKED), inside a
+  // provisional frame while the second tracker is inside frame 7 (PROV),
+  // after the first beats of a sync word (SYNC), inside a header (HEADER),
+  // inside a frame being adopted (ADOPT) or between frames (NONE). Frames
+  // from the source follow once the framer has settled. PROV and ADOPT
+  // take frame 6's false sync of sc_burst_false_sync, so the false frame
+  // ends 4 + WINDOW_BEATS beats into frame 7. The LOCKED and adopted frames
+  // stop before a CRC field of zero, and the header lacks a last beat of
+  // zero, so that the zero beats alone would complete a passing frame or
+  // header.
+  typedef enum int {
+    CUT_LOCKED,
+    CUT_PROV,
+    CUT_SYNC,
+    CUT_HEADER,
+    CUT_ADOPT,
+    CUT_NONE
+  } cut_e;
+
+  class sc_cut extends scenario;
+    cut_e     kind;
+    bit [7:0] next_seq;
+
+    function new(string test_name, int unsigned seed, cut_e cut_kind);
+      super.new(test_name, seed);
+      kind = cut_kind;
+    endfunction
+
+    virtual function void build();
+      frame f;
+      case (kind)
+        CUT_LOCKED: begin
+          add_run(0, 10, 12);
+          f = make(10, 1'b0, 1'b1, 1'b0, 12);
+          f.zero_crc();
+          s.add_partial(f, f.length() - WORD_BEATS);
+          frames.push_back(f);
+          next_seq = 11;
+        end
+        CUT_PROV, CUT_ADOPT: begin
+          for (int k = 0; k < 7; k++) begin
+            f = make(8'(k), 1'b1, 1'b1, 1'b0, 20);
+            if (k == 6) f.plant(4, make_header(8'd7, 1'b0, 1'b0, 1'b0, 20));
+            s.add_frame(f, r);
+            frames.push_back(f);
+          end
+          s.burst(r, by_seq(6).start, WORD_BEATS);
+          f = make(7, 1'b1, 1'b1, 1'b0, 20);
+          f.zero_crc();
+          // Frame 7's header is checked before the false frame ends, which
+          // ends 4 + WINDOW_BEATS beats into frame 7
+          s.add_partial(f, (kind == CUT_PROV) ? WINDOW_BEATS + 2 : f.length() - WORD_BEATS);
+          frames.push_back(f);
+          next_seq = 8;
+        end
+        CUT_SYNC, CUT_HEADER: begin
+          add_run(0, 10, 12);
+          // A whole sync word on the 32-bit bus, where no part of one exists.
+          // The header lacks its last beat, which is zero, so zero beats
+          // would complete a header that passes every check.
+          f = make(10, 1'b0, 1'b0, 1'b0, 12);
+          if (f.header[31:24] != 8'h00) $fatal(1, "header's last byte is not zero");
+          if (kind == CUT_SYNC) s.add_partial(f, (WORD_BEATS > 1) ? WORD_BEATS / 2 : 1);
+          else s.add_partial(f, WINDOW_BEATS - 1);
+          next_seq = 10;
+        end
+        default: begin
+          add_run(0, 10, 12);
+          next_seq = 10;
+        end
+      endcase
+      s.idle(12);
+      s.cut();
+      s.idle(160);
+      for (int k = 0; k < 6; k++) begin
+        void'(add(next_seq + 8'(k), 1'b1, 1'b1, 1'b0, 12));
+      end
+      s.idle(10);
+    endfunction
+
+    function int cut_records(scoreboard sb);
+      int count;
+      count = 0;
+      foreach (sb.got.records[i]) count += sb.got.records[i].cut;
+      return count;
+    endfunction
+
+    function void expect_cut(scoreboard sb, int i, bit [7:0] seq, bit crc_ok);
+      if (i < 0 || i >= sb.got.records.size()) begin
+        sb.error($sformatf("no record at %0d", i));
+        return;
+      end
+      if (!sb.got.records[i].cut || sb.got.records[i].seq != seq ||
+          sb.got.records[i].crc_ok != crc_ok || sb.got.records[i].adopt)
+        sb.error($sformatf(
+                 "record %0d is %s, expected CUT with SEQ %0d and crc_ok %0b",
+                 i,
+                 record_text(
+                     sb.got.records[i]
+                 ),
+                 seq,
+                 crc_ok
+                 ));
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      int at;
+      case (kind)
+        CUT_LOCKED: begin
+          // The cut frame fails, lock holds and the next frame follows it
+          at = sb.record_index(10);
+          expect_cut(sb, at, 10, 0);
+          sb.expect_record(11, 1, 0, 0);
+          if (sb.lock_losses != 0) sb.error("lock lost at the cut");
+          sb.expect_each_once(0, 16);
+        end
+        CUT_PROV: begin
+          // Recorded as a LOCKED frame that failed, with nothing adopted
+          at = sb.record_index(7);
+          expect_cut(sb, at, 7, 0);
+          if (sb.got.records[at].miss != 1) sb.error("cut provisional frame lost its missing count");
+          sb.expect_record(8, 1, 0, 0);
+          if (sb.lock_losses != 1) sb.error("lock loss count");
+          sb.expect_no_record(6);
+        end
+        CUT_ADOPT: begin
+          // One CUT record for the adoption, no ADOPT record, then a hunt
+          at = sb.record_index(7);
+          expect_cut(sb, at, 7, 1);
+          foreach (sb.got.records[i])
+          if (sb.got.records[i].adopt) sb.error("ADOPT record for a cut adoption");
+          sb.expect_record(8, 1, 0, 2);
+          if (sb.lock_losses != 1) sb.error("lock loss count");
+        end
+        CUT_SYNC, CUT_HEADER: begin
+          at = sb.record_index(9) + 1;
+          expect_cut(sb, at, 0, 1);
+          sb.expect_record(10, 1, 0, 0);
+          if (sb.lock_losses != 1) sb.error("lock loss count");
+          if (sb.header_rejects != ((kind == CUT_HEADER || WORD_BEATS == 1) ? 1 : 0))
+            sb.error($sformatf("%0d header rejects", sb.header_rejects));
+        end
+        default: begin
+          if (sb.lock_losses != 0) sb.error("lock lost");
+          sb.expect_each_once(0, 15);
+        end
+      endcase
+      if (cut_records(sb) != ((kind == CUT_NONE) ? 0 : 1))
+        sb.error($sformatf("%0d CUT records", cut_records(sb)));
+    endfunction
+  endclass
+
 endpackage

@@ -85,6 +85,7 @@ module tb_src;
       .rst_n       (vif.rst_n),
       .in_valid    (vif.framer_in_valid),
       .in_data     (vif.framer_in_data),
+      .pins_cut    (vif.pins_cut),
       .bank        (vif.bank),
       .seq_window  (8'd16),
       .hunt_limit  (24'd4096),

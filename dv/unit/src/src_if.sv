@@ -36,5 +36,7 @@ interface src_if #(
   logic                        framer_idle;
   logic                        verdict_valid;
   logic                        verdict_ok;
+  logic                        verdict_cut;
+  logic                        cut_record;
 
 endinterface

@@ -100,8 +100,11 @@ module tb_src;
       .events      (framer_events)
   );
 
-  assign vif.verdict_valid = fstream.vrd_valid;
+  // A CUT record without a frame is no verdict
+  assign vif.cut_record    = fstream.desc_valid && fstream.desc.cut;
+  assign vif.verdict_valid = fstream.vrd_valid && !vif.cut_record;
   assign vif.verdict_ok    = fstream.vrd_crc_ok;
+  assign vif.verdict_cut   = fstream.vrd_cut;
 
   always @(posedge clk) vif.cycle <= vif.cycle + 1;
 

@@ -153,6 +153,8 @@ package tb_src_pkg;
     logic                   [W-1:0] stream       [$];
     int                             verdicts_ok;
     int                             verdicts_bad;
+    int                             verdicts_cut;
+    int                             cut_records;
     int                             hold_percent;
     bit                             monitor_on;
     longint unsigned                cut_cycles   [$];
@@ -235,6 +237,8 @@ package tb_src_pkg;
             if (vif.framer_in_valid) stream.push_back(vif.framer_in_data);
             if (vif.verdict_valid && vif.verdict_ok) verdicts_ok++;
             if (vif.verdict_valid && !vif.verdict_ok) verdicts_bad++;
+            if (vif.verdict_valid && vif.verdict_cut) verdicts_cut++;
+            if (vif.cut_record) cut_records++;
           end
         end
         forever begin
@@ -890,6 +894,83 @@ package tb_src_pkg;
       expect_end(0, frames.size(), 0, name);
     endtask
 
+    // A pin frame stops after stop_after beats and the pins stay quiet, so
+    // the run gives them up. The framer sees the pin beats and then the
+    // source's frames. A frame that was in progress fails with CUT, and
+    // other pin state gives one CUT record. The input is taken at most
+    // F + 12 cycles after the pulse, where F is the beats the frame lacked.
+    task automatic handover_cut(int stop_after, string name);
+      src_frame pin;
+      src_frame frames[$];
+      logic [W-1:0] expected[$];
+      logic [31:0] status;
+      longint unsigned taken;
+      int lacked;
+      bit in_frame;
+      pin = new(1, 3, seq, 1, 1);
+      seq = (seq + 1) % 256;
+      frames.delete();
+      for (int i = 0; i < 3; i++) begin
+        src_frame frame;
+        frame = new($urandom_range(1), $urandom_range(12, 1), seq, 1, 1);
+        frames.push_back(frame);
+        seq = (seq + 1) % 256;
+      end
+      place(frames, MEM_BASE_WORD + 57000);
+      store.defaults();
+      stream.delete();
+      verdicts_ok  = 0;
+      verdicts_bad = 0;
+      verdicts_cut = 0;
+      cut_records  = 0;
+      in_frame = stop_after >= 2 * 32 / W;
+      lacked   = in_frame ? pin.beats() - stop_after : 0;
+      write(R_PIN_TIMEOUT, 16);
+
+      for (int k = 0; k < stop_after; k++) begin
+        @(negedge vif.clk);
+        vif.pin_valid = 1'b1;
+        vif.pin_data  = pin.beat(k);
+      end
+      @(negedge vif.clk);
+      vif.pin_valid = 1'b0;
+      vif.pin_data  = '0;
+
+      cut_cycles.delete();
+      start_run(MEM_BASE_WORD + 57000, frames.size(), 3);
+      while (!vif.active) @(posedge vif.clk);
+      taken = vif.cycle;
+      check(cut_cycles.size() == 1, $sformatf("%s: %0d pulses", name, cut_cycles.size()));
+      if (cut_cycles.size() == 1) begin
+        $display("SOURCE_PIN_CUT: %s, input taken %0d cycles after the pulse, F = %0d", name,
+                 taken - cut_cycles[0], lacked);
+        check(taken - cut_cycles[0] <= longint'(lacked + 12), $sformatf(
+              "%s: input taken %0d cycles after the pulse, %0d beats lacked", name,
+              taken - cut_cycles[0], lacked));
+      end
+
+      wait_irq(name);
+      cycles(64);
+      for (int k = 0; k < stop_after; k++) expected.push_back(pin.beat(k));
+      foreach (frames[i]) for (int k = 0; k < frames[i].beats(); k++) expected.push_back(frames[i].beat(k));
+      check(stream == expected, $sformatf(
+            "%s: framer input of %0d beats is not the pin beats and %0d frames (%0d beats)",
+            name, stream.size(), frames.size(), expected.size()));
+      if (in_frame) begin
+        check(verdicts_bad == 1 && verdicts_cut == 1 && cut_records == 0 && verdicts_ok == 3,
+              $sformatf("%s: verdicts %0d passed, %0d failed, %0d cut, %0d CUT records", name,
+                        verdicts_ok, verdicts_bad, verdicts_cut, cut_records));
+      end else begin
+        check(verdicts_bad == 0 && verdicts_cut == 0 && cut_records == 1 && verdicts_ok == 3,
+              $sformatf("%s: verdicts %0d passed, %0d failed, %0d cut, %0d CUT records", name,
+                        verdicts_ok, verdicts_bad, verdicts_cut, cut_records));
+      end
+      expect_end(0, frames.size(), 0, name);
+      read(R_STATUS, status);
+      check(status[ST_PIN_CUT], $sformatf("%s: PIN_CUT clear in status 0x%08h", name, status));
+      write(R_PIN_TIMEOUT, PIN_TIMEOUT_RESET);
+    endtask
+
     task automatic test_handover();
       int beats;
       src_frame probe;
@@ -902,6 +983,12 @@ package tb_src_pkg;
         handover(k, 300, $sformatf("handover %0d", k));
       end
       handover(beats, 300, "handover whole frame");
+      // Inside the sync word, inside the header, in the payload and in the
+      // CRC field
+      handover_cut(1, "cut in the sync word");
+      handover_cut(32 / W + 1, "cut in the header");
+      handover_cut(2 * 32 / W + 2, "cut in the payload");
+      handover_cut(beats - 1, "cut in the CRC field");
       vif.use_framer = 1'b0;
     endtask
 

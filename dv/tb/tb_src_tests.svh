@@ -115,7 +115,7 @@ class tb_src_tests extends tb_tap_tests;
     bit [31:0] value;
     env.apb.write(SRC_STATUS, 1, 1);
     env.apb.write(SRC_FRAMES_SENT, 1, 1);
-    env.apb.read(SRC_BASE + 20'h030, value, 1);
+    env.apb.read(SRC_BASE + 20'h034, value, 1);
     env.apb.read(SRC_BASE + 20'h012, value, 1);
 
     // START with FRAME_COUNT zero

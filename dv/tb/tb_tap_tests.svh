@@ -608,7 +608,7 @@ class tb_tap_tests extends tb_tests;
     tap_write(0, 20'(32'h40004 + 32'h1000 * SW_CFG.num_groups), 32'h1, 1);
     tap_read(0, 20'h50000, value, 1);
     tap_read(0, 20'h61000, value, 1);
-    tap_read(0, 20'h70030, value, 1);
+    tap_read(0, 20'h70034, value, 1);
     for (int g = 0; g < SW_CFG.num_groups; g++) begin
       tap_check(tap.group_mailbox(g), 20'h000, 32'h0000_0130, $sformatf("group %0d CTRL", g));
       tap_read(tap.group_mailbox(g), 20'h030, value, 1);

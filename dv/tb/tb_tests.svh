@@ -1048,7 +1048,7 @@ class tb_tests;
     env.apb.read(20'(32'h40000 + 32'h1000 * SW_CFG.num_groups), value, 1);
     env.apb.read(20'h50000, value, 1);
     env.apb.read(20'h61000, value, 1);
-    env.apb.read(20'h70030, value, 1);
+    env.apb.read(20'h70034, value, 1);
     env.apb.write(REG_COUNTERS, 5, 1);
     env.apb.write(REG_SEQ_WINDOW, 32'h0000_0106, 0);
     env.apb.check(REG_SEQ_WINDOW, 6, "SEQ_WINDOW", 32'hFF);

@@ -51,7 +51,7 @@ The table lists the units and their modules.
      - ``sw_tap_cfg``, ``sw_tap_ctrl``, ``sw_tap_mailbox``, ``sw_tap_xfer``
    * - In-system source
      - ``sw_axi_src``, ``sw_src_fetch``, ``sw_src_out``, ``sw_axi_rd``,
-       ``sw_src_regs``
+       ``sw_src_regs``, ``sw_src_pins``
    * - BIST group and redundancy analysis
      - ``sw_bist_group``, ``sw_bist_seq``, ``sw_bist_regs``, ``sw_bira``,
        ``sw_bira_store``
@@ -747,7 +747,7 @@ reset nets have buffer trees.
 8 In-System Source
 ==================
 
-The source ``sw_axi_src`` connects the four parts listed in the table below.
+The source ``sw_axi_src`` connects the five parts listed in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -771,6 +771,10 @@ The source ``sw_axi_src`` connects the four parts listed in the table below.
      - ``sw_src_regs``
      - Holds the control, status, interrupt and counter registers of the
        source on the configuration bus
+   * - Pin wait bound
+     - ``sw_src_pins``
+     - Counts the cycles that a run waits for the pins and gives them up
+       (section 9)
 
 The frame length takes four cycles after the header word arrives. The header
 word is registered, COUNT is multiplied by the low and the high half of P
@@ -796,3 +800,77 @@ The source takes the framer input only when the framer's ``idle`` output is
 high (interface specification section 16.5). The framer raises ``idle`` from
 its input pipeline, its open frames and a check of the newest beats of its
 sync window against the start of the sync word.
+
+9 Pins Given Up
+===============
+
+The wait bound of the interface specification (sections 6.7 and 16.5) is
+built in three places. The source counts and gives up the pins, the framer
+completes or breaks what it holds with zero beats, and the record path
+carries the CUT flag to the egress.
+
+The count sits in ``sw_src_pins``, and PIN_TIMEOUT and STATUS.PIN_CUT in
+``sw_src_regs``. A run waits while it is busy, a bank is full, ``active`` and
+``pins_idle`` are low and the pins have not been given up. Before ``active``
+rises nothing drains and bank 0 fills first, so a full bank is the checked
+frame that waits. ``pins_cut`` is decoded in the cycle that would bring the
+count to the limit, so it follows ``pkt_in_valid`` and the framer's ``idle``
+of the same cycle. The framer registers every use of it and its ``idle``
+does not depend on it, so no loop forms. ``pins_off`` rises after the pulse
+and falls with ``active`` when the run ends. At the top level it masks
+``pkt_in_valid`` at the framer input. The count stays at zero while
+``pins_off`` is high, so the pulse comes at most once in a run.
+
+The least limit of 8 cycles leaves the framer's candidate pipeline empty at
+the pulse, so the framer decides from settled state. It holds pin state when
+its primary tracker is inside a frame, or when ``sw_frame_candidate``
+reports a sync word in progress, the same terms that clear ``idle``. A frame
+whose beats have all arrived is not pin state and leaves with its own
+verdict. At the pulse the framer loads a fill count, and zero beats enter
+the candidate pipeline through its input, one per cycle, while the count is
+nonzero. The table gives the count and the report for each kind of pin
+state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pin state at the pulse
+     - Zero beats
+     - Report
+   * - Frame tracked in LOCKED or provisional
+     - Beats that the frame lacks
+     - Its verdict fails and carries CUT
+   * - Frame being adopted
+     - Beats that the frame lacks
+     - CUT record with the frame's SEQ at the pulse
+   * - Partial sync word
+     - 1
+     - CUT record with SEQ zero at the pulse
+   * - Whole sync word and part of a header
+     - The rest of the header
+     - CUT record with SEQ zero at the pulse
+   * - None
+     - 0
+     - None
+
+While the fill runs, the header check of both trackers fails, so a header
+that a zero beat completes is never accepted. A cut provisional frame ends
+on the path of a passing one, which loads the reference frame and enters
+LOCKED at its boundary, and the second tracker and the held frame are
+dropped at the pulse. A cut adopted frame ends as a failed one, so the
+framer hunts. Once the last zero beat has left the pipeline the framer
+checks its state again and loads a new count if pin state remains. This
+happens only when the last pin beats of a frame that did not end in LOCKED
+form a sync word, which the zero beats then break.
+
+A cut verdict carries ``vrd_cut`` in ``fstream_t``. A CUT record without a
+frame is a delay line entry pushed at the pulse with ``cut`` set and its SEQ
+in the data field, and the output stage sends it as a descriptor with
+``cut`` set and a passing verdict, as it sends an ADOPT record. The framer
+clears ``pending`` at that push. No later candidate can use the beats held
+back for the sync window, so the record leaves behind every earlier beat
+and record. In the sequencer's ingest a cut verdict is never a false sync,
+and a CUT record without a frame writes one control item that invalidates
+unload and makes the open pattern unclean without closing it. It raises no
+counter event. ``sw_record_t`` and ``sw_status_t`` carry CUT at bit 28 of the
+status header, and the egress keeps it in LAST_RECORD.

@@ -225,15 +225,10 @@ check, or a weakness found by a probe or by reasoning.
    fetching cannot keep ahead, because memory and output both move one word
    per cycle: 211 idle cycles in 9 gaps (0 to 93) at a memory latency of 2
    cycles (`make test`, `src_large`, SOURCE_FRAME_GAP).
-7. The in-system source waits with BUSY set and ACTIVE clear while the pins
-   have stopped inside a frame or after beats that begin a sync word. In
-   the small build a pin stream that ends with a stray 0x1D byte, outside a
-   locked frame, holds off a run until more pin beats arrive or CTRL.ABORT
-   is written.
-8. A TAP host that drives TMS in the first two TCK cycles after `trst_n`
+7. A TAP host that drives TMS in the first two TCK cycles after `trst_n`
    rises is ignored for those cycles, because of the release synchronizer
    (interface specification, resets).
-9. The framer relock proofs in `make formal` are bounded. Frames of COUNT
+8. The framer relock proofs in `make formal` are bounded. Frames of COUNT
    zero are proved to depth 44 (noise of up to 13 cycles after reset, which
    holds a frame forged in the noise), and frames of one 64-bit packet, the
    smallest that holds a false sync in payload, to depth 60 (noise of up to
@@ -245,49 +240,49 @@ check, or a weakness found by a probe or by reasoning.
    are not covered by the relock proofs. A frame forged from noise that
    carries a SEQ the tester sends later defeats the two-frame bound, as the
    specification's SEQ rules allow.
-10. Coverage runs the large build's top-level tests in a Verilator model
-    with loops kept as loops (`--unroll-count 1`) and C++ at -O1, because
-    the default model compiled far too slowly. CI stays above its half-hour
-    aim: `.ci/run` took 2,891 s in a fresh clone on eight cores that a
-    four-core layout run shared, of which lint 95 s, test 1,261 s, elab 5 s,
-    coverage 1,207 s, formal 185 s and mutants 138 s, as `.ci/run` prints
-    them. Coverage, formal and mutants together took 1,530 s. The large
-    build's `tap_readback`, `tap_config_scan`, `tap_trst_guard` and
-    `reset_trst_only` (1,010 s of CPU) are not run in Verilator. They are
-    listed with their reason in `dv/coverage/not_run`, and each passed there
-    once and reached no point that other runs miss.
-11. The cover point `c_record_queue_full` is reached only on the large
+9. Coverage runs the large build's top-level tests in a Verilator model
+   with loops kept as loops (`--unroll-count 1`) and C++ at -O1, because
+   the default model compiled far too slowly. CI stays above its half-hour
+   aim: `.ci/run` took 2,891 s in a fresh clone on eight cores that a
+   four-core layout run shared, of which lint 95 s, test 1,261 s, elab 5 s,
+   coverage 1,207 s, formal 185 s and mutants 138 s, as `.ci/run` prints
+   them. Coverage, formal and mutants together took 1,530 s. The large
+   build's `tap_readback`, `tap_config_scan`, `tap_trst_guard` and
+   `reset_trst_only` (1,010 s of CPU) are not run in Verilator. They are
+   listed with their reason in `dv/coverage/not_run`, and each passed there
+   once and reached no point that other runs miss.
+10. The cover point `c_record_queue_full` is reached only on the large
     build (`record_queue_overflow`), whose full record queue the small
     build's stimulus cannot reach (item 5).
-12. The TAP's idle guard (a request after a TAP reset meeting the `clk` side
+11. The TAP's idle guard (a request after a TAP reset meeting the `clk` side
     still busy) is tested only in the TAP unit testbench at a bus latency of
     600 cycles. At the top level a new request needs about 360 `clk` cycles,
     while the register block answers within 64, so the guard cannot be
     reached within the specification.
-13. A fail presented to the redundancy analysis while allocation runs is
+12. A fail presented to the redundancy analysis while allocation runs is
     tested only in the unit testbench (`bira_late`), because the BIST
     controller never presents one. The fuse writer competes with the
     analysis writer only at the repair chain's ports (`chain`), not through
     a BIST group.
-14. A fuse header word with five or more bit errors can decode as a data
+13. A fuse header word with five or more bit errors can decode as a data
     word, so its insertion is skipped without a flag. The load rules hold
     for up to four bit errors. With three or four errors in both copies of a
     header the load fails and no repair is applied.
-15. A programming run cut while copy A's header is burned can leave a
+14. A programming run cut while copy A's header is burned can leave a
     header whose partial COUNT, after a miscorrection, reaches a later run's
     insertion. The load then fails although that insertion is intact. No
     test reaches this case.
-16. A full fuse image holds 62 records in the large build and 14 in the
+15. A full fuse image holds 62 records in the large build and 14 in the
     small build, so at most that many memories are repaired at power-up.
     The power-up figure is for a full image.
-17. Two mutants (M21, M22 in the in-system source) are waived as equivalent
+16. Two mutants (M21, M22 in the in-system source) are waived as equivalent
     by reasoning, without a proof.
-18. The large-build campaign's worst relock distance equals the two-frame
+17. The large-build campaign's worst relock distance equals the two-frame
     limit (2.00 frame lengths, `make campaign`).
-19. The specification does not say whether packets skipped by an overrun
+18. The specification does not say whether packets skipped by an overrun
     advance the shift index of the later frames of the same pattern. The
     design and the reference model count only the shifts made.
-20. The reference model opens a pattern for a FIRST provisional frame when
+19. The reference model opens a pattern for a FIRST provisional frame when
     it is accepted, and a failed verdict leaves that pattern open and
     unclean, where section 7.1 of the interface specification ignores the
     failed frame's FIRST flag. The design does the same (`held_forged`). The
@@ -299,45 +294,45 @@ check, or a weakness found by a probe or by reasoning.
     second tracker's boundary cannot be seen at the ports, because the hunt
     from the same beat takes a refused candidate again in the same cycle
     (`held_bank_rule`).
-21. The testbench leaves 32 idle beats after a LAST frame in the older
+20. The testbench leaves 32 idle beats after a LAST frame in the older
     tests, where the specification's T_W is 40. The `resp_*` tests leave 40.
-22. After `rst_n` both banks are invalid, so a frame in the first accepted
+21. After `rst_n` both banks are invalid, so a frame in the first accepted
     cycle can only be refused, and dropped beats at the two release edges
     cannot be seen at the top level.
-23. The top-level memory tests put random fault maps only on memories with
+22. The top-level memory tests put random fault maps only on memories with
     2 and 4 column groups. Memories with 8 column groups get one sparse map
     per group in `mem_march`. A run's operations are checked through access
     counts, word contents and read counts, not cycle by cycle, and the
     memory reference model shares the testbench memory model's address and
     fault functions.
-24. Verilator misjudges a zero repetition before a delay in an assertion
+23. Verilator misjudges a zero repetition before a delay in an assertion
     (`(!x) [*0:1] ##1 y`) and fired on a correct design, so the BIRA
     assertions use fixed delays.
-25. The simulator once stopped a top-level run (`reset_mid_frame`, large
+24. The simulator once stopped a top-level run (`reset_mid_frame`, large
     build) with an internal fault and ran into the wall-clock limit. A rerun
     of the same run passed.
-26. Gate-level simulation (`make gate`) runs one top-level test (`basic`,
+25. Gate-level simulation (`make gate`) runs one top-level test (`basic`,
     seed 1) at zero delay on the small build. The assertions inside the RTL
     modules are removed by synthesis and do not run there.
-27. The reset test from X holds every input idle and known and checks the
+26. The reset test from X holds every input idle and known and checks the
     control outputs only, for 4,000 `clk` cycles after release.
-28. With two clocks the equivalence check runs with its control rule off,
+27. With two clocks the equivalence check runs with its control rule off,
     so glitches on clocks and resets and clock crossings are not checked.
     Every proof is one-way (each power-up of the netlist acts as one of the
     RTL), with registers free rather than paired (`make equiv`).
-29. The register race tests (`bank_write_at_accept`, `clear_with_commit`)
+28. The register race tests (`bank_write_at_accept`, `clear_with_commit`)
     sweep a write over a fixed range of cycles around the event, and a
     clear that lands ahead of a frame's compare can only be told from one
     that lands after it by the order of the outcomes over the sweep.
-30. Synthesis estimates every wire from the area of the whole top, which
+29. Synthesis estimates every wire from the area of the whole top, which
     makes its setup figures pessimistic for a large top: the small build
     has 1.257 ns of slack with that estimate and 4.554 ns with the load of
     the pins alone (`make synth-small`), and the routed runs of `make pnr`
     have more slack than either. The layout's timer and synthesis were seen
     to time one path of the same netlist 5.5 ns apart.
-31. The router's DRC report holds at most 20,000 violations, so `make pnr`
+30. The router's DRC report holds at most 20,000 violations, so `make pnr`
     counts no more than that in a run.
-32. With frames of one 64-bit packet, 14 cycles of noise that forge two
+31. With frames of one 64-bit packet, 14 cycles of noise that forge two
     overlapping sync words and headers, followed by a false sync at the end
     of the next tester frame's payload, keep lock away past two frame
     lengths (`make -C formal task-framer_relock-payload_noise` fails at step
@@ -348,7 +343,7 @@ check, or a weakness found by a probe or by reasoning.
     meet it. The earlier case of one forged frame (section 3.7) is closed by
     holding the frame that the second tracker passes, and `held_forged`
     relocks within 1.60 (large) and 1.65 (small) frame lengths (`make test`).
-33. The framer adopts a frame at a failed provisional verdict only while its
+32. The framer adopts a frame at a failed provisional verdict only while its
     delay line has made up the delay of earlier adoptions (design document,
     section 3.1). The line takes out two adjacent gaps in one cycle, so after
     an adoption it can need more idle cycles or hunting beats than section
@@ -358,17 +353,17 @@ check, or a weakness found by a probe or by reasoning.
     top-level reference model adopts every held frame, and no top-level test
     repeats adoptions back to back (`framer_stress_small` and
     `framer_stress_large` do, in the unit testbench).
-34. The held-frame tests check one moment inside a hold and one after the
+33. The held-frame tests check one moment inside a hold and one after the
     verdict for the bank in use (`held_bank_write`), and `held_window` spans
     four frames rather than a missing count that would wrap past 256. The
     assertion `a_adopted_miss_in_window` in the framer would fire falsely if
     software lowered SEQ_WINDOW while an adopted frame runs, which no test
     does.
-35. In simulation a reset synchronizer whose last flop starts released,
+34. In simulation a reset synchronizer whose last flop starts released,
     behind a reset input held low from time 0 with no falling edge, resets
     its domain only at the first clock edge. The testbenches drive a falling
     edge at 1 ns, so they are not affected.
-36. The egress replay queue uses the sequencer's queue with two heads, whose
+35. The egress replay queue uses the sequencer's queue with two heads, whose
     eight-entry head buffer cost the large-build egress 224 cells and
     0.073 ns of setup slack over its former two FIFO banks, while the
     sequencer lost 461 cells (`make synth-unit`, unit runs).

@@ -45,7 +45,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/sw_slot_sched.sv" -match "*'wval'[29:23]"
 
 // Verdicts bypass the delay line through the verdict queue, so the delayed
 // verdict bits are not read.
-lint_off -rule UNUSEDSIGNAL -file "*/sw_seq_ingest.sv" -match "*'d'[1:0]"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_seq_ingest.sv" -match "*'d'[2:0]"
 
 // The control queue is read one item per cycle, so its second head is open.
 lint_off -rule UNUSEDSIGNAL -file "*/sw_shift_seq.sv" -match "*'ctrl_head'*"

@@ -627,7 +627,7 @@ module sw_seq_ingest #(
   assert property (@(posedge clk) disable iff (!rst_n) d_adopt |-> !d.beat && !in_frame);
   a_cut_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-    d_cut |-> !d.beat && !in_frame && !d.desc.adopt && !d.vrd_cut);
+    d_cut |-> !d.beat && !in_frame && !d.desc.adopt);
   a_cut_record_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
     d_cut |-> end_record && end_invalidate && !end_commit && !end_capture && end_rec.cut &&

@@ -486,6 +486,15 @@ module sw_framer_relock #(
     else assume (rst_n);
   end
 
+  // pins_cut is tied low, so the framer's zero fill never starts. Its state
+  // keeps the reset value, an invariant that is inductive on its own, and it
+  // is assumed so that the induction does not start inside a fill.
+  always_comb begin
+    if (rst_n) begin
+      assume (!u_framer.fill_busy_q && (u_framer.fill_left_q == '0) && !u_framer.cut_frame_q);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (init_q) begin
       assume (bank == $past(bank));

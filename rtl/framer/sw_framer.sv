@@ -251,18 +251,19 @@ module sw_framer #(
 
   // The pulse comes after at least eight cycles without a beat, so the
   // candidate pipeline is empty and the state below is settled. Zero beats
-  // then complete the frame in progress or break the sync word. Once they
-  // have passed the pipeline the state is checked again, because the zero
-  // beats can only break a sync word that they do not form themselves.
-  logic              cut_start;
-  logic              cut_held;
-  logic [BODY_W-1:0] cut_need;
-  logic              cut_delivered;
-  logic              cut_record;
+  // then complete the frame in progress or break the sync word. The state
+  // is checked again once they have left the pipeline, because the last pin
+  // beats of a frame that did not end in LOCKED can hold a sync word that
+  // only the zero beats bring into view.
+  logic                cut_start;
+  logic                cut_held;
+  logic [  BODY_W-1:0] cut_need;
+  logic                cut_delivered;
+  logic                cut_record;
   logic [SW_SEQ_W-1:0] cut_seq;
-  logic              cut_frame_q;
-  logic [BODY_W-1:0] fill_left_q;
-  logic              fill_check;
+  logic                cut_frame_q;
+  logic [  BODY_W-1:0] fill_left_q;
+  logic                fill_check;
 
   assign cut_start     = pins_cut && !fill_busy_q;
   assign cut_held      = p_in_frame || sync_held;

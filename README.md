@@ -46,7 +46,9 @@ in fuses.
   every node, every BIST group window and the global registers.
 - An in-system source, an AXI4 read manager that fetches frames from memory,
   checks their header and CRC, refetches failing frames and feeds the framer,
-  taking over the input only while no pin frame is in progress.
+  taking over the input only while no pin frame is in progress. Pins that
+  stay silent for PIN_TIMEOUT cycles while a run waits are given up, and the
+  framer completes what it holds with zero beats and reports the cut.
 - Both resets assert asynchronously and release through a synchronizer in
   their own clock domain.
 - Eight (large) or two (small) BIST groups with a microcoded March sequencer,

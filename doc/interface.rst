@@ -562,8 +562,10 @@ these exceptions:
   it receives one frame record with CRCE and CUT set. A provisional frame
   that is cut is not a false sync. It is recorded as a frame tracked in
   LOCKED that failed its CRC, no frame is adopted, and the second tracker
-  and any held frame are discarded. After the cut frame the framer is in
-  LOCKED, as after any frame that fails its CRC in LOCKED.
+  and any held frame are discarded. Its record keeps the missing count of
+  its acceptance (section 6.5), so frames lost before it are still reported
+  once. After the cut frame the framer is in LOCKED, as after any frame that
+  fails its CRC in LOCKED, and the cut frame is the reference frame.
 * When no delivered frame is in progress but the framer holds other pin
   state (beats of a sync word or of a header not yet checked, a frame being
   adopted), one record with CUT set and CRCE clear is made at the pulse. Its

@@ -42,7 +42,8 @@ The table lists the units and their modules.
      - ``sw_slot_sched``, ``sw_shift_seq``, ``sw_seq_ingest``, ``sw_seq_issue``,
        ``sw_seq_unload``
    * - Scan node
-     - ``sw_node``, ``sw_node_cmp``, ``sw_node_regs``, ``sw_node_resp``
+     - ``sw_node``, ``sw_node_capture``, ``sw_node_cmp``, ``sw_node_regs``,
+       ``sw_node_resp``
    * - Egress
      - ``sw_egress``
    * - Registers
@@ -774,7 +775,7 @@ The source ``sw_axi_src`` connects the five parts listed in the table below.
    * - Pin wait bound
      - ``sw_src_pins``
      - Counts the cycles that a run waits for the pins and gives them up
-       (section 9)
+       (section 10)
 
 The frame length takes four cycles after the header word arrives. The header
 word is registered, COUNT is multiplied by the low and the high half of P
@@ -801,8 +802,20 @@ high (interface specification section 16.5). The framer raises ``idle`` from
 its input pipeline, its open frames and a check of the newest beats of its
 sync window against the start of the sync word.
 
-9 Pins Given Up
-===============
+9 Fuse Controller
+=================
+
+The loader ``sw_fuse_load`` takes an insertion in two passes through the
+record buffer. During the first pass it keeps the offset of the first word
+that is not skippable. Where both passes miss and copy B's header word is
+blank (a torn header, interface specification section 19.2), the scan goes
+on at that word and reads it again as a header position, or after the pass
+where every word was skippable. The offset is captured with the flag of a
+non-skippable word, so a load of an image without torn headers takes no
+extra cycle or read.
+
+10 Pins Given Up
+================
 
 The wait bound of the interface specification (sections 6.7 and 16.5) is
 built in three places. The source counts and gives up the pins, the framer

@@ -239,6 +239,8 @@ module sw_framer_relock #(
   logic             prov;
   logic             hunt_expired;
   logic             idle;
+  logic             framed;
+  logic             pin_state;
   sw_events_t       events;
 
   sw_framer #(
@@ -263,6 +265,8 @@ module sw_framer_relock #(
       .prov        (prov),
       .hunt_expired(hunt_expired),
       .idle        (idle),
+      .framed      (framed),
+      .pin_state   (pin_state),
       .events      (events)
   );
 
@@ -486,12 +490,13 @@ module sw_framer_relock #(
     else assume (rst_n);
   end
 
-  // pins_cut is tied low, so the framer's zero fill never starts. Its state
+  // pins_cut is tied low, so the framer's fill never starts. Its state
   // keeps the reset value, an invariant that is inductive on its own, and it
   // is assumed so that the induction does not start inside a fill.
   always_comb begin
     if (rst_n) begin
-      assume (!u_framer.fill_busy_q && (u_framer.fill_left_q == '0) && !u_framer.cut_frame_q);
+      assume (!u_framer.fill_busy_q && (u_framer.fill_left_q == '0) && !u_framer.cut_frame_q &&
+              !u_framer.cut_wait_q);
     end
   end
 

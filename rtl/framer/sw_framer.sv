@@ -25,6 +25,8 @@ module sw_framer #(
     output logic                                   prov,
     output logic                                   hunt_expired,
     output logic                                   idle,
+    output logic                                   framed,
+    output logic                                   pin_state,
     output sw_pkg::sw_events_t                     events
 );
 
@@ -235,15 +237,18 @@ module sw_framer #(
   assign p_in_frame      = trk_in_frame[prim_q];
 
   // --------------------------------------------------------------------------
-  // Pin cut and zero fill
+  // Pin cut and fill
   // --------------------------------------------------------------------------
 
-  // The pulse comes after at least eight cycles without a beat, so the
-  // candidate pipeline is empty and the state below is settled. Zero beats
+  // Beats that form no frame do not hold off the pulse, so pin beats can
+  // still be in the candidate pipeline when it comes. The cut is decided
+  // once they have left it, so every frame whose last beat arrived before
+  // the pulse has its verdict and the state below is settled. Fill beats
   // then complete the frame in progress or break the sync word. The state
   // is checked again once they have left the pipeline, because the last pin
   // beats of a frame that did not end in LOCKED can hold a sync word that
-  // only the zero beats bring into view.
+  // only the fill beats bring into view.
+  logic                cut_wait_q;
   logic                cut_start;
   logic                cut_held;
   logic [  BODY_W-1:0] cut_need;
@@ -254,7 +259,7 @@ module sw_framer #(
   logic [  BODY_W-1:0] fill_left_q;
   logic                fill_check;
 
-  assign cut_start     = pins_cut && !fill_busy_q;
+  assign cut_start     = (pins_cut || cut_wait_q) && !in_valid && pipe_empty;
   assign cut_held      = p_in_frame || sync_held;
   assign cut_need      = p_in_frame ? trk_remain[prim_q] : BODY_W'(sync_need);
   assign cut_delivered = cut_start && p_in_frame && (fstate_q inside {F_PROV, F_LOCKED});
@@ -262,6 +267,11 @@ module sw_framer #(
   assign cut_seq       = (p_in_frame && (fstate_q == F_ADOPT)) ? p_frame_desc.seq : '0;
   assign fill_beat     = fill_busy_q && (fill_left_q != '0);
   assign fill_check    = fill_busy_q && (fill_left_q == '0) && pipe_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cut_wait_q <= 1'b0;
+    else cut_wait_q <= (pins_cut || cut_wait_q) && !cut_start;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,10 +354,13 @@ module sw_framer #(
           end
         end
 
-        // A cut provisional frame counts as a LOCKED frame that failed
+        // A cut provisional frame is a false sync that has its own record.
+        // The second tracker was dropped at the cut, so the primary hunts on.
         F_PROV: begin
-          if (p_frame_end) begin
-            if (p_crc_ok || cut_frame_q) begin
+          if (p_frame_end && cut_frame_q) begin
+            fstate_d = F_HUNT;
+          end else if (p_frame_end) begin
+            if (p_crc_ok) begin
               ref_load       = 1'b1;
               p_cmd_boundary = 1'b1;
               s_cmd_idle     = 1'b1;
@@ -659,8 +672,13 @@ module sw_framer #(
   // --------------------------------------------------------------------------
 
   assign frame_closed = p_frame_end && ((fstate_q == F_LOCKED) ||
-                                        ((fstate_q == F_PROV) && (p_crc_ok || cut_frame_q)));
+                                        ((fstate_q == F_PROV) && p_crc_ok && !cut_frame_q));
   assign idle         = input_empty && (in_use == '0);
+
+  // Both are formed from registers alone, so the pin wait bound in the
+  // source adds no path from the input valid through the idle decode
+  assign framed    = trk_in_frame[0] || trk_in_frame[1];
+  assign pin_state = !pipe_empty || sync_held || (in_use != '0) || fill_busy_q || cut_wait_q;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -764,8 +782,13 @@ module sw_framer #(
   end
 
   a_cut_after_quiet_input :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pins_cut |-> pipe_empty && !in_valid && !fill_busy_q);
+  assert property (@(posedge clk) disable iff (!rst_n) cut_start |-> pipe_empty && !in_valid);
+  a_one_cut_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) pins_cut |-> !fill_busy_q && !cut_wait_q);
+  a_no_pin_beat_after_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_wait_q || fill_busy_q |-> !in_valid);
+  a_pin_state_covers_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_valid && !pin_state |-> idle);
   a_fill_only_after_cut :
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_beat |-> !in_valid && (cut_held || !pipe_empty));
@@ -781,6 +804,22 @@ module sw_framer #(
   a_cut_record_paid :
   assert property (@(posedge clk) disable iff (!rst_n)
     cut_start && cut_held |-> chk_cut_due_q == 2'd0);
+  // A CUT record without a frame leaves the line behind the last beat of
+  // every delivered frame, so it follows their records in the sequencer
+  logic [3:0] chk_eof_in_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_eof_in_line_q <= '0;
+    else chk_eof_in_line_q <= chk_eof_in_line_q +
+                              4'((s3_valid || cut_record) && push_entry.keep && push_entry.eof) -
+                              4'(out.beat && out.eof);
+  end
+
+  a_cut_record_after_arrivals :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_record |-> pipe_empty && !in_valid);
+  a_cut_record_behind_frames :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out.desc_valid && out.desc.cut |-> chk_eof_in_line_q == '0 && !out.beat);
   a_cut_record_before_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     idle |-> chk_cut_due_q == 2'd0 || chk_cut_out);

@@ -31,6 +31,9 @@ module tb_framer;
       .locked      (vif.locked),
       .prov        (vif.prov),
       .hunt_expired(vif.hunt_expired),
+      .idle        (vif.idle),
+      .framed      (vif.framed),
+      .pin_state   (vif.pin_state),
       .events      (vif.events)
   );
 
@@ -167,6 +170,7 @@ module tb_framer;
     sc_reset_mid_frame      mid_reset;
     sc_random               random;
     sc_cut                  cut;
+    sc_framed               framed;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     $display("tb_framer: W=%0d seed=%0d", BUS_W, seed);
@@ -276,6 +280,8 @@ module tb_framer;
     run(cut);
     cut = new("cut_no_pin_state", seed + 55, CUT_NONE);
     run(cut);
+    framed = new("framed_between_frames", seed + 56);
+    run(framed);
 `endif
 
     $display("%0d passed, %0d failed", passed, failed);

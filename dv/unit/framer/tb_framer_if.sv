@@ -20,6 +20,9 @@ interface framer_if (
   logic                                         locked;
   logic                                         prov;
   logic                                         hunt_expired;
+  logic                                         idle;
+  logic                                         framed;
+  logic                                         pin_state;
   sw_pkg::sw_events_t                           events;
 
 endinterface

@@ -185,7 +185,7 @@ package tb_framer_pkg;
     endfunction
 
     // Sets the last four payload bytes so that the CRC field is zero, so a
-    // frame cut before its CRC field would pass on zero beats alone
+    // frame cut before its CRC field would pass on fill beats alone
     function void zero_crc();
       bit [31:0] column[32];
       bit [31:0] base;
@@ -388,8 +388,12 @@ package tb_framer_pkg;
       case (e.kind)
         EV_BEAT: if (e.sof) open_desc = e.desc;
         EV_VERDICT: begin
-          // A cut provisional frame is recorded, not taken as a false sync
-          if (!open_desc.prov || e.crc_ok || e.cut) begin
+          // A cut provisional frame is a false sync with a record of its own,
+          // whose missing count is zero
+          if (open_desc.prov && !e.crc_ok && e.cut) begin
+            r = '{open_desc.seq, 1'b0, 1'b0, 8'd0, 1'b0, 1'b1};
+            records.push_back(r);
+          end else if (!open_desc.prov || e.crc_ok) begin
             r = '{open_desc.seq, e.crc_ok, 1'b0, open_desc.miss, open_desc.miss_unknown, e.cut};
             records.push_back(r);
           end
@@ -531,7 +535,7 @@ package tb_framer_pkg;
     longint         hunt_start;
 
     // Pin cut. The first pass runs on the pin beats alone and tells what the
-    // framer holds at the pulse, which gives the zero beats of the second.
+    // framer holds at the pulse, which gives the fill beats of the second.
     typedef enum int {
       STOP_SEARCH,
       STOP_FRAME,
@@ -578,7 +582,7 @@ package tb_framer_pkg;
       return cut_rules && j < n_cut && j + len - 1 >= n_cut;
     endfunction
 
-    // Zero beats that break a sync word or header in progress at the pulse:
+    // Fill beats that break a sync word or header in progress at the pulse:
     // one ends a partial sync word, and a whole sync word needs the rest of
     // its header, whose check then fails
     function int sync_need();
@@ -655,7 +659,7 @@ package tb_framer_pkg;
     endfunction
 
     // Sync, HCRC, RSVD, bank and COUNT, the parts common to both lock states.
-    // A header that holds a zero beat of the cut fails.
+    // A header that holds a fill beat of the cut fails.
     function bit basic_ok(int j);
       sw_header_t h;
       if (j + WINDOW_BEATS > n) return 0;
@@ -846,7 +850,7 @@ package tb_framer_pkg;
         end
       endcase
 
-      // Second pass with the zero beats, one per cycle after the pulse
+      // Second pass with the fill beats, one per cycle after the pulse
       b.delete();
       cyc.delete();
       for (int i = 0; i < n_cut; i++) begin
@@ -858,7 +862,7 @@ package tb_framer_pkg;
         cyc.push_back(cut_cycle + 1 + k);
       end
       for (int i = n_cut; i < b_all.size(); i++) begin
-        if (cyc_all[i] <= cut_cycle + fill_n) $fatal(1, "beat %0d overlaps the zero beats", i);
+        if (cyc_all[i] <= cut_cycle + fill_n) $fatal(1, "beat %0d overlaps the fill beats", i);
         b.push_back(b_all[i]);
         cyc.push_back(cyc_all[i]);
       end
@@ -989,8 +993,13 @@ package tb_framer_pkg;
               stop_at(STOP_FRAME, e, d.seq);
               return;
             end
-            // A cut provisional frame is taken as a LOCKED frame that failed
-            if (crc_ok || last_cut) begin
+            // A cut provisional frame fails as a false sync. The second
+            // tracker is dropped at the cut and the framer hunts on from the
+            // beat after the cut frame, with the reference frame unchanged.
+            if (last_cut) begin
+              hunt_from = e + 1;
+              fence     = e;
+            end else if (crc_ok) begin
               last_clear = e;
               ref_valid = 1;
               ref_seq   = d.seq;
@@ -1126,6 +1135,8 @@ package tb_framer_pkg;
     bit          locked_q;
     bit          prefix_only;
     int          compared;
+    bit          framed_at        [$];
+    int          accept_cycles    [$];
 
     function new(string test_name);
       name = test_name;
@@ -1175,12 +1186,16 @@ package tb_framer_pkg;
 
     // One cycle of the DUT outputs
     function void sample (fstream_t out, logic accept_valid, logic accept_bank, logic [1:0] in_use,
-                          logic locked, logic hunt_expired, sw_events_t events);
+                          logic locked, logic hunt_expired, sw_events_t events, logic framed);
       fevent_t e;
       cycle++;
-      if ($isunknown({out.beat, out.desc_valid, out.vrd_valid, accept_valid, in_use, locked}))
+      if ($isunknown({out.beat, out.desc_valid, out.vrd_valid, accept_valid, in_use, locked, framed}))
         error("unknown value on a control output");
-      if (accept_valid) accepts_got.push_back(accept_bank);
+      framed_at.push_back(framed);
+      if (accept_valid) begin
+        accepts_got.push_back(accept_bank);
+        accept_cycles.push_back(framed_at.size() - 1);
+      end
       if (events.lock_loss) lock_losses++;
       if (events.hdr_reject) header_rejects++;
       if (hunt_expired) saw_hunt_expired = 1;
@@ -1413,7 +1428,7 @@ package tb_framer_pkg;
             reset_errors++;
         end else if (sb != null) begin
           sb.sample(vif.out, vif.accept_valid, vif.accept_bank, vif.in_use, vif.locked,
-                    vif.hunt_expired, vif.events);
+                    vif.hunt_expired, vif.events, vif.framed);
         end
       end
     endtask

@@ -1051,6 +1051,54 @@ package tb_framer_tests_pkg;
   endclass
 
   // --------------------------------------------------------------------------
+  // Inside a frame
+  // --------------------------------------------------------------------------
+
+  // Frames with idle gaps and beats of zero between them, which form no
+  // frame. framed must be high from the cycle after each header is accepted
+  // to the cycle that takes the frame's last CRC beat, and low elsewhere.
+  // The frames have no idle cycle inside them, so the last CRC beat is taken
+  // exactly the frame's body beats after the accept.
+  class sc_framed extends scenario;
+    int body;
+
+    function new(string test_name, int unsigned seed);
+      super.new(test_name, seed);
+    endfunction
+
+    virtual function void build();
+      frame f;
+      for (int k = 0; k < 8; k++) begin
+        f = add(8'(k), 1'b1, 1'b1, 1'b0, 12);
+        body = f.length() - WINDOW_BEATS;
+        if (k % 2 == 1) s.idle(r.range(1, 6));
+        if (k % 3 == 2) repeat (r.range(1, 3 * WORD_BEATS)) s.beat('0);
+      end
+      s.idle(20);
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      bit expect_at[];
+      int mismatches;
+      expect_at = new[sb.framed_at.size()];
+      foreach (sb.accept_cycles[i])
+      for (int c = sb.accept_cycles[i] + 1; c <= sb.accept_cycles[i] + body; c++)
+      if (c < expect_at.size()) expect_at[c] = 1;
+      if (sb.accept_cycles.size() != 8)
+        sb.error($sformatf("%0d headers accepted, expected 8", sb.accept_cycles.size()));
+      mismatches = 0;
+      foreach (expect_at[c]) begin
+        if (sb.framed_at[c] != expect_at[c]) begin
+          mismatches++;
+          if (mismatches <= 4)
+            sb.error($sformatf("framed is %0b in cycle %0d, expected %0b", sb.framed_at[c], c,
+                               expect_at[c]));
+        end
+      end
+    endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
   // Pins given up
   // --------------------------------------------------------------------------
 
@@ -1063,7 +1111,7 @@ package tb_framer_tests_pkg;
   // take frame 6's false sync of sc_burst_false_sync, so the false frame
   // ends 4 + WINDOW_BEATS beats into frame 7. The LOCKED and adopted frames
   // stop before a CRC field of zero, and the header lacks a last beat of
-  // zero, so that the zero beats alone would complete a passing frame or
+  // zero, so that the fill beats alone would complete a passing frame or
   // header.
   typedef enum int {
     CUT_LOCKED,
@@ -1113,7 +1161,7 @@ package tb_framer_tests_pkg;
         CUT_SYNC, CUT_HEADER: begin
           add_run(0, 10, 12);
           // A whole sync word on the 32-bit bus, where no part of one exists.
-          // The header lacks its last beat, which is zero, so zero beats
+          // The header lacks its last beat, which is zero, so fill beats
           // would complete a header that passes every check.
           f = make(10, 1'b0, 1'b0, 1'b0, 12);
           if (f.header[31:24] != 8'h00) $fatal(1, "header's last byte is not zero");
@@ -1172,11 +1220,17 @@ package tb_framer_tests_pkg;
           sb.expect_each_once(0, 16);
         end
         CUT_PROV: begin
-          // Recorded as a LOCKED frame that failed, with nothing adopted
+          // A false sync with one CUT record whose missing count is zero.
+          // Nothing is adopted, the reference frame stays at frame 5, so
+          // frame 8 reports frames 6 and 7 missing.
           at = sb.record_index(7);
           expect_cut(sb, at, 7, 0);
-          if (sb.got.records[at].miss != 1) sb.error("cut provisional frame lost its missing count");
-          sb.expect_record(8, 1, 0, 0);
+          if (at >= 0 && at < sb.got.records.size() &&
+              (sb.got.records[at].miss != 0 || sb.got.records[at].miss_unknown))
+            sb.error("cut provisional frame has a missing count");
+          foreach (sb.got.records[i])
+          if (sb.got.records[i].adopt) sb.error("ADOPT record after a cut provisional frame");
+          sb.expect_record(8, 1, 0, 2);
           if (sb.lock_losses != 1) sb.error("lock loss count");
           sb.expect_no_record(6);
         end

@@ -16,6 +16,7 @@ interface src_if #(
   sw_build_pkg::bank_t [  1:0] bank;
   logic                        hold;
   logic                        pins_idle;
+  logic                        pins_framed;
   logic                        pin_beat;
   logic                        pins_cut;
   logic                        pins_off;
@@ -34,6 +35,10 @@ interface src_if #(
   logic                        framer_in_valid;
   logic                [W-1:0] framer_in_data;
   logic                        framer_idle;
+  logic                        framer_framed;
+  logic                        framer_pin_state;
+  logic                        framer_filling;
+  logic                        src_busy;
   logic                        verdict_valid;
   logic                        verdict_ok;
   logic                        verdict_cut;

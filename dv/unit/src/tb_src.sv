@@ -18,8 +18,14 @@ module tb_src;
   src_if #(.W(W)) vif (.clk(clk));
 
   logic pins_idle;
+  logic pins_framed;
+  logic pins_held;
 
-  assign pins_idle = vif.use_framer ? vif.framer_idle : vif.pins_idle;
+  // Without the framer the test drives pins_idle, and the framer holds pin
+  // state whenever it is not idle
+  assign pins_idle   = vif.use_framer ? vif.framer_idle : vif.pins_idle;
+  assign pins_framed = vif.use_framer ? vif.framer_framed : vif.pins_framed;
+  assign pins_held   = vif.use_framer ? vif.framer_pin_state : !vif.pins_idle;
 
   // --------------------------------------------------------------------------
   // Design and memory
@@ -33,22 +39,24 @@ module tb_src;
       .cfg_req_t(sw_cfg_req_t),
       .cfg_rsp_t(sw_cfg_rsp_t)
   ) u_src (
-      .clk      (clk),
-      .rst_n    (vif.rst_n),
-      .axi_req  (vif.axi_req),
-      .axi_rsp  (vif.axi_rsp),
-      .bank     (vif.bank),
-      .hold     (vif.hold),
-      .pins_idle(pins_idle),
-      .pin_beat (vif.pin_beat),
-      .pins_cut (vif.pins_cut),
-      .pins_off (vif.pins_off),
-      .active   (vif.active),
-      .out_valid(vif.out_valid),
-      .out_data (vif.out_data),
-      .cfg_req  (vif.cfg_req),
-      .cfg_rsp  (vif.cfg_rsp),
-      .irq      (vif.irq)
+      .clk        (clk),
+      .rst_n      (vif.rst_n),
+      .axi_req    (vif.axi_req),
+      .axi_rsp    (vif.axi_rsp),
+      .bank       (vif.bank),
+      .hold       (vif.hold),
+      .pins_idle  (pins_idle),
+      .pin_beat   (vif.pin_beat),
+      .pins_framed(pins_framed),
+      .pins_held  (pins_held),
+      .pins_cut   (vif.pins_cut),
+      .pins_off   (vif.pins_off),
+      .active     (vif.active),
+      .out_valid  (vif.out_valid),
+      .out_data   (vif.out_data),
+      .cfg_req    (vif.cfg_req),
+      .cfg_rsp    (vif.cfg_rsp),
+      .irq        (vif.irq)
   );
 
   sw_axi_mem_model #(
@@ -97,8 +105,14 @@ module tb_src;
       .prov        (framer_prov),
       .hunt_expired(framer_hunt_expired),
       .idle        (vif.framer_idle),
+      .framed      (vif.framer_framed),
+      .pin_state   (vif.framer_pin_state),
       .events      (framer_events)
   );
+
+  // Fill and run state for the abort case
+  assign vif.framer_filling = u_framer.fill_busy_q || u_framer.cut_wait_q;
+  assign vif.src_busy       = u_src.busy;
 
   // A CUT record without a frame is no verdict
   assign vif.cut_record    = fstream.desc_valid && fstream.desc.cut;
@@ -124,7 +138,10 @@ module tb_src;
   ));
   a_cut_waits :
   assert property (@(posedge clk) disable iff (!vif.rst_n)
-      vif.pins_cut |-> !vif.active && !pins_idle && !vif.pin_beat && !vif.pins_off);
+      vif.pins_cut |-> !vif.active && !pins_idle && !(vif.pin_beat && pins_framed) && !vif.pins_off);
+  a_no_pin_beat_in_fill :
+  assert property (@(posedge clk) disable iff (!vif.rst_n)
+      vif.use_framer && u_framer.fill_busy_q |-> vif.pins_off || vif.active);
   a_off_not_with_cut :
   assert property (@(posedge clk) disable iff (!vif.rst_n) $rose(vif.pins_off) |-> $past(vif.pins_cut));
   a_quiet_in_reset :
@@ -144,6 +161,7 @@ module tb_src;
     vif.cfg_req   = '0;
     vif.hold      = 1'b0;
     vif.pins_idle = 1'b1;
+    vif.pins_framed = 1'b1;
     vif.use_framer = 1'b0;
     vif.pin_valid = 1'b0;
     vif.pin_data  = '0;

@@ -971,6 +971,155 @@ package tb_src_pkg;
       write(R_PIN_TIMEOUT, PIN_TIMEOUT_RESET);
     endtask
 
+    // The pins keep sending beats of zero, which never make a sync word, so
+    // no beat is inside a frame and the count runs on. The run gives the pins
+    // up after PIN_TIMEOUT waiting cycles, the framer holds no pin state, so
+    // there is no CUT record and no cut verdict, and the run takes the input.
+    // The framer sees the zero beats until the pulse and then the frames.
+    task automatic handover_noise(string name);
+      src_frame frames[$];
+      logic [W-1:0] expected[$];
+      logic [31:0] status;
+      bit sending;
+      int leading;
+      int zeros_ok;
+      frames.delete();
+      for (int i = 0; i < 3; i++) begin
+        src_frame frame;
+        frame = new($urandom_range(1), $urandom_range(12, 1), seq, 1, 1);
+        frames.push_back(frame);
+        seq = (seq + 1) % 256;
+      end
+      place(frames, MEM_BASE_WORD + 59000);
+      store.defaults();
+      stream.delete();
+      verdicts_ok  = 0;
+      verdicts_bad = 0;
+      verdicts_cut = 0;
+      cut_records  = 0;
+      cut_cycles.delete();
+      write(R_PIN_TIMEOUT, 16);
+
+      sending = 1;
+      fork
+        begin
+          while (sending) begin
+            @(negedge vif.clk);
+            vif.pin_valid = 1'b1;
+            vif.pin_data  = '0;
+          end
+          vif.pin_valid = 1'b0;
+        end
+      join_none
+      cycles(20);
+      start_run(MEM_BASE_WORD + 59000, frames.size(), 3);
+      wait_irq(name);
+      sending = 0;
+      cycles(64);
+
+      check(cut_cycles.size() == 1, $sformatf("%s: %0d pulses", name, cut_cycles.size()));
+      leading = 0;
+      while (leading < stream.size() && stream[leading] == '0) leading++;
+      foreach (frames[i]) for (int k = 0; k < frames[i].beats(); k++) expected.push_back(frames[i].beat(k));
+      zeros_ok = (stream.size() >= expected.size()) &&
+          (stream[stream.size()-expected.size():stream.size()-1] == expected);
+      check(zeros_ok && leading > 0 && leading == stream.size() - expected.size(), $sformatf(
+            "%s: framer input of %0d beats is not %0d zero beats and the %0d frames", name,
+            stream.size(), leading, frames.size()));
+      check(verdicts_ok == 3 && verdicts_bad == 0 && verdicts_cut == 0 && cut_records == 0,
+            $sformatf("%s: verdicts %0d passed, %0d failed, %0d cut, %0d CUT records", name,
+                      verdicts_ok, verdicts_bad, verdicts_cut, cut_records));
+      expect_end(0, frames.size(), 0, name);
+      read(R_STATUS, status);
+      check(status[ST_PIN_CUT], $sformatf("%s: PIN_CUT clear in status 0x%08h", name, status));
+      write(R_PIN_TIMEOUT, PIN_TIMEOUT_RESET);
+    endtask
+
+    // A pin frame stops in its payload and the run gives the pins up. The run
+    // is aborted while the framer still fills the cut frame, and the pins
+    // send beats from then on. pins_off stays high until the run has ended
+    // and the framer holds no pin state, so no pin beat reaches the framer
+    // during the fill. The cut frame still fails with CUT.
+    task automatic handover_abort(string name);
+      src_frame pin;
+      src_frame frames[$];
+      logic [31:0] status;
+      bit sending;
+      bit fill_seen;
+      bit ended_in_fill;
+      bit overlap;
+      int pin_beats_after;
+      int stop_after;
+      pin = new(1, 40, seq, 1, 1);
+      seq = (seq + 1) % 256;
+      make_frames(frames, 3, 1, 12);
+      place(frames, MEM_BASE_WORD + 60000);
+      store.defaults();
+      stream.delete();
+      verdicts_ok  = 0;
+      verdicts_bad = 0;
+      verdicts_cut = 0;
+      cut_records  = 0;
+      cut_cycles.delete();
+      write(R_PIN_TIMEOUT, 8);
+      stop_after = 2 * 32 / W + 2;
+
+      for (int k = 0; k < stop_after; k++) begin
+        @(negedge vif.clk);
+        vif.pin_valid = 1'b1;
+        vif.pin_data  = pin.beat(k);
+      end
+      @(negedge vif.clk);
+      vif.pin_valid = 1'b0;
+      vif.pin_data  = '0;
+
+      start_run(MEM_BASE_WORD + 60000, frames.size(), 3);
+      while (cut_cycles.size() == 0) @(posedge vif.clk);
+      write(R_CTRL, 32'h2);
+
+      // Pin beats of a pattern that never makes a sync word
+      sending = 1;
+      fork
+        begin
+          while (sending) begin
+            @(negedge vif.clk);
+            vif.pin_valid = 1'b1;
+            vif.pin_data  = W'(32'hA5A5_A5A5);
+          end
+          vif.pin_valid = 1'b0;
+          vif.pin_data  = '0;
+        end
+      join_none
+
+      fill_seen       = 0;
+      ended_in_fill   = 0;
+      overlap         = 0;
+      pin_beats_after = 0;
+      repeat (400) begin
+        @(posedge vif.clk);
+        if (vif.framer_filling) fill_seen = 1;
+        if (vif.framer_filling && !vif.src_busy) ended_in_fill = 1;
+        if (vif.framer_filling && vif.framer_in_valid) overlap = 1;
+        if (!vif.framer_filling && vif.framer_in_valid && !vif.active) pin_beats_after++;
+      end
+      sending = 0;
+      cycles(8);
+
+      read(R_STATUS, status);
+      check(status[ST_ABORTED] && status[ST_PIN_CUT], $sformatf(
+            "%s: status 0x%08h after the abort", name, status));
+      check(fill_seen && ended_in_fill, $sformatf(
+            "%s: the run did not end during the fill (fill seen %0b)", name, fill_seen));
+      check(!overlap, $sformatf("%s: a pin beat reached the framer during the fill", name));
+      check(!vif.pins_off && pin_beats_after > 0, $sformatf(
+            "%s: pins_off %0b and %0d pin beats after the fill", name, vif.pins_off,
+            pin_beats_after));
+      check(verdicts_cut == 1 && verdicts_bad == 1 && cut_records == 0, $sformatf(
+            "%s: verdicts %0d failed, %0d cut, %0d CUT records", name, verdicts_bad,
+            verdicts_cut, cut_records));
+      write(R_PIN_TIMEOUT, PIN_TIMEOUT_RESET);
+    endtask
+
     task automatic test_handover();
       int beats;
       src_frame probe;
@@ -989,14 +1138,17 @@ package tb_src_pkg;
       handover_cut(32 / W + 1, "cut in the header");
       handover_cut(2 * 32 / W + 2, "cut in the payload");
       handover_cut(beats - 1, "cut in the CRC field");
+      handover_noise("pins send beats that form no frame");
+      handover_abort("abort while the framer fills a cut frame");
       vif.use_framer = 1'b0;
     endtask
 
-    // The pins stream while a run starts, so the run does not wait. They
-    // stop in cycle c0 and, when beat_at is positive, give one more beat in
-    // cycle c0 + beat_at. The pins are given up in the cycle in which the
-    // run has waited max(PIN_TIMEOUT, 8) cycles without a beat.
-    task automatic pin_cut_run(int timeout, int beat_at, string name);
+    // The pins stream a frame while a run starts, so the run does not wait.
+    // They stop in cycle c0 and, when beat_at is positive, give one more beat
+    // in cycle c0 + beat_at, inside a frame when beat_framed is set. The pins
+    // are given up in the cycle in which the run has waited max(PIN_TIMEOUT,
+    // 8) cycles without a beat inside a frame.
+    task automatic pin_cut_run(int timeout, int beat_at, string name, bit beat_framed = 1);
       src_frame frames[$];
       logic [31:0] status;
       longint unsigned c0;
@@ -1011,7 +1163,8 @@ package tb_src_pkg;
       store.latency_min = 2;
       store.latency_max = 4;
       limit = (timeout < PIN_LIMIT_MIN) ? PIN_LIMIT_MIN : timeout;
-      expected = (beat_at > 0 && beat_at < limit) ? longint'(beat_at + limit) : longint'(limit - 1);
+      expected = (beat_framed && beat_at > 0 && beat_at < limit) ? longint'(beat_at + limit) :
+          longint'(limit - 1);
 
       write(R_PIN_TIMEOUT, timeout);
       expect_reg(R_PIN_TIMEOUT, timeout & 32'hFFFF, name);
@@ -1035,12 +1188,14 @@ package tb_src_pkg;
       off_early = 0;
       for (int i = 1; i < 3 * limit + 8; i++) begin
         @(negedge vif.clk);
-        vif.pin_valid = (i == beat_at);
+        vif.pin_valid   = (i == beat_at);
+        vif.pins_framed = (i != beat_at) || beat_framed;
         @(posedge vif.clk);
         if (vif.pins_off && vif.cycle <= c0 + expected) off_early = 1;
       end
       @(negedge vif.clk);
-      vif.pin_valid = 1'b0;
+      vif.pin_valid   = 1'b0;
+      vif.pins_framed = 1'b1;
       check(cut_cycles.size() == 1 && cut_cycles[0] == c0 + expected, $sformatf(
             "%s: %0d pulses, first in cycle c0 + %0d, expected one in c0 + %0d", name,
             cut_cycles.size(), (cut_cycles.size() != 0) ? cut_cycles[0] - c0 : 0, expected));
@@ -1079,6 +1234,9 @@ package tb_src_pkg;
       pin_cut_run(3, 0, "PIN_TIMEOUT below 8");
       pin_cut_run(0, 0, "PIN_TIMEOUT zero");
       pin_cut_run(8, 7, "PIN_TIMEOUT 8, beat in the limit cycle");
+      // Beats that form no frame leave the count running
+      pin_cut_run(20, 19, "unframed beat in the limit cycle", 0);
+      pin_cut_run(20, 7, "unframed beat before the limit", 0);
 
       // START clears PIN_CUT, and a run whose pins stay idle gives up nothing
       make_frames(frames, 1, 2, 6);

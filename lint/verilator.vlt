@@ -90,3 +90,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/sw_src_out.sv" -match "*'stage_full'"
 
 // Every read uses ID 0, so RID is only compared by an assertion.
 lint_off -rule UNUSEDSIGNAL -file "*/sw_axi_rd.sv" -match "*'axi_rsp'[38:35]"
+
+// The false sync flag of a record feeds only the record order check.
+lint_off -rule UNUSEDSIGNAL -file "*/sw_seq_issue.sv" -match "*'rec_done'[19]"

@@ -317,6 +317,7 @@ module sw_seq_ingest #(
   logic                      end_crc_ok;
   logic                      end_last;
   logic                      end_false_sync;
+  logic                      end_prov_cut;
   logic                      end_cut;
   logic                      end_ovr_base;
   logic                      end_would_capture;
@@ -339,12 +340,13 @@ module sw_seq_ingest #(
     end_last = d_adopt ? d.desc.last : (frame_last && !d_cut);
     end_ovr_base = !d_adopt && !d_cut && (overrun || refused);
     end_patlen = d_adopt ? desc_patlen : patlen;
-    end_miss = d_adopt ? d.desc.miss : (d_cut ? '0 : frame_miss);
-    end_miss_unknown = d_adopt ? d.desc.miss_unknown : (!d_cut && frame_miss_unknown);
     end_cut = d_cut || (d_eof && vrd_cut);
 
-    // A cut provisional frame counts as a frame tracked in LOCKED
-    end_false_sync = !d_adopt && !d_cut && frame_prov && !vrd_ok && !vrd_cut;
+    // A cut provisional frame is a false sync with a record of its own
+    end_false_sync = !d_adopt && !d_cut && frame_prov && !vrd_ok;
+    end_prov_cut = end_false_sync && vrd_cut;
+    end_miss = d_adopt ? d.desc.miss : ((d_cut || end_prov_cut) ? '0 : frame_miss);
+    end_miss_unknown = d_adopt ? d.desc.miss_unknown : (!d_cut && !end_prov_cut && frame_miss_unknown);
 
     // A LAST frame that would queue a second capture is an overrun
     end_would_capture = !d_adopt && !end_false_sync && end_last && end_inpat &&
@@ -361,8 +363,9 @@ module sw_seq_ingest #(
     end_cap = SW_CAP_NONE;
 
     if (end_false_sync) begin
-      // False sync: no record, and the pattern can no longer capture
-      end_record      = 1'b0;
+      // False sync: no record but at a cut, and the pattern can no longer
+      // capture
+      end_record      = end_prov_cut;
       end_track.clean = 1'b0;
       end_invalidate  = 1'b1;
     end else begin
@@ -465,6 +468,7 @@ module sw_seq_ingest #(
       ctrl_item.invalidate = end_invalidate;
       ctrl_item.capture    = end_capture;
       ctrl_item.record     = end_record;
+      ctrl_item.false_sync = end_prov_cut;
       ctrl_item.rec        = end_rec;
     end
   end

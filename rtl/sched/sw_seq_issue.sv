@@ -48,6 +48,7 @@ module sw_seq_issue #(
   typedef struct packed {
     logic       valid;
     logic       capture;
+    logic       false_sync;
     sw_record_t rec;
   } rec_stage_t;
 
@@ -245,8 +246,9 @@ module sw_seq_issue #(
     end else begin
       rec_q[0]         <= '0;
       rec_q[0].valid   <= send_ctrl && ctrl_head.record;
-      rec_q[0].capture <= ctrl_head.capture;
-      rec_q[0].rec     <= ctrl_head.rec;
+      rec_q[0].capture    <= ctrl_head.capture;
+      rec_q[0].false_sync <= ctrl_head.false_sync;
+      rec_q[0].rec        <= ctrl_head.rec;
       for (int i = 1; i <= SAMPLE; i++) rec_q[i] <= rec_q[i-1];
 
       rec_valid <= 1'b0;
@@ -325,22 +327,37 @@ module sw_seq_issue #(
     send_ctrl && ctrl_head.capture |-> ctrl_head.record && ctrl_head.verdict);
   logic                rec_seen;
   logic [SW_SEQ_W-1:0] rec_last_seq;
+  logic                rec_stray;
+  logic                rec_false_sync;
+
+  // The record of a cut provisional frame leaves the reference frame as it
+  // was, as does a CUT record without a frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rec_false_sync <= 1'b0;
+    else if (held_valid && outcome_now) rec_false_sync <= 1'b0;
+    else if (rec_done.valid && (!rec_done.capture || outcome_now)) rec_false_sync <= rec_done.false_sync;
+  end
+
+  assign rec_stray = (rec.cut && !rec.crc_error) || rec_false_sync;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_seen     <= 1'b0;
       rec_last_seq <= '0;
-    end else if (rec_valid && !(rec.cut && !rec.crc_error)) begin
+    end else if (rec_valid && !rec_stray) begin
       rec_seen     <= 1'b1;
       rec_last_seq <= rec.seq;
     end
   end
 
-  // A record of a cut without a frame holds no SEQ of the stream
   a_records_in_frame_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rec_valid && rec_seen && (rec.miss != 4'd15) && !(rec.cut && !rec.crc_error) |->
+    rec_valid && rec_seen && (rec.miss != 4'd15) && !rec_stray |->
       rec.seq == rec_last_seq + 1'b1 + SW_SEQ_W'(rec.miss));
+  a_false_sync_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_valid && rec_false_sync |->
+      rec.cut && rec.crc_error && rec.miss == '0 && rec.cap == SW_CAP_NONE && !rec.adopt);
   a_cut_record_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
     rec_valid && rec.cut && !rec.crc_error |->

@@ -76,6 +76,7 @@ module sw_shift_seq #(
     logic                  invalidate;
     logic                  capture;
     logic                  record;
+    logic                  false_sync;
     sw_record_t            rec;
   } ctrl_item_t;
 

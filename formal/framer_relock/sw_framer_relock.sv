@@ -240,6 +240,7 @@ module sw_framer_relock #(
   logic             hunt_expired;
   logic             idle;
   logic             framed;
+  logic       [1:0] framed_late;
   logic             pin_state;
   sw_events_t       events;
 
@@ -266,6 +267,7 @@ module sw_framer_relock #(
       .hunt_expired(hunt_expired),
       .idle        (idle),
       .framed      (framed),
+      .framed_late (framed_late),
       .pin_state   (pin_state),
       .events      (events)
   );

@@ -27,6 +27,7 @@ module sw_frame_candidate #(
     output logic               [  BODY_W-1:0] s3_body_beats,
     output logic               [        31:0] s3_header_crc,
     output logic                              pipe_empty,
+    output logic               [           3:0] pipe_valid,
     output logic                              sync_held,
     output logic               [  NEED_W-1:0] sync_need,
     output logic                              empty
@@ -234,6 +235,7 @@ module sw_frame_candidate #(
   end
 
   assign pipe_empty = !in_valid_q && !s1_valid_q && !s2_valid_q && !s3_valid_q;
+  assign pipe_valid = {s3_valid_q, s2_valid_q, s1_valid_q, in_valid_q};
   assign sync_held  = (sync_begun != '0) || (sync_whole != '0);
   assign empty      = !in_valid && pipe_empty && !sync_held;
 

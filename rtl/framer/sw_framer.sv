@@ -26,6 +26,7 @@ module sw_framer #(
     output logic                                   hunt_expired,
     output logic                                   idle,
     output logic                                   framed,
+    output logic               [              1:0] framed_late,
     output logic                                   pin_state,
     output sw_pkg::sw_events_t                     events
 );
@@ -72,6 +73,7 @@ module sw_framer #(
   logic       [BODY_W-1:0] s3_body_beats;
   logic       [      31:0] s3_header_crc;
   logic                    pipe_empty;
+  logic       [       3:0] pipe_valid;
   logic                    sync_held;
   logic       [NEED_W-1:0] sync_need;
   logic                    input_empty;
@@ -98,6 +100,7 @@ module sw_framer #(
       .s3_body_beats(s3_body_beats),
       .s3_header_crc(s3_header_crc),
       .pipe_empty   (pipe_empty),
+      .pipe_valid   (pipe_valid),
       .sync_held    (sync_held),
       .sync_need    (sync_need),
       .empty        (input_empty)
@@ -675,10 +678,51 @@ module sw_framer #(
                                         ((fstate_q == F_PROV) && p_crc_ok && !cut_frame_q));
   assign idle         = input_empty && (in_use == '0);
 
-  // Both are formed from registers alone, so the pin wait bound in the
-  // source adds no path from the input valid through the idle decode
-  assign framed    = trk_in_frame[0] || trk_in_frame[1];
-  assign pin_state = !pipe_empty || sync_held || (in_use != '0) || fill_busy_q || cut_wait_q;
+  // --------------------------------------------------------------------------
+  // Pin beats inside a frame
+  // --------------------------------------------------------------------------
+
+  // These are formed from registers alone, so the pin wait bound in the
+  // source adds no path from the input valid through the idle decode.
+  // framed tells whether a beat taken now falls inside a frame that a
+  // tracker has accepted. The beats taken after a header, before its check
+  // at stage 3, are known to be inside the frame only at the accept, and
+  // framed_late then gives the age of the newest of them (1 to 3 cycles).
+  logic [2:0] pipe_beats;
+  logic [2:0] behind;
+  logic [2:0] order_s1;
+  logic [2:0] order_input;
+  logic [1:0] body_left;
+  logic [1:0] body_new;
+  logic [1:0] late_d;
+
+  // Beats in the pipeline, and those taken after the beat at stage 3, in
+  // the order of their arrival: stage 2, stage 1, input register
+  assign pipe_beats  = 3'(pipe_valid[0]) + 3'(pipe_valid[1]) + 3'(pipe_valid[2]) +
+                       3'(pipe_valid[3]);
+  assign behind      = 3'(pipe_valid[0]) + 3'(pipe_valid[1]) + 3'(pipe_valid[2]);
+  assign order_s1    = 3'(pipe_valid[2]) + 3'(pipe_valid[1]);
+  assign order_input = behind;
+
+  for (genvar t = 0; t < 2; t++) begin : g_framed
+    assign body_left[t] = trk_in_frame[t] && (trk_remain[t] > BODY_W'(pipe_beats));
+    assign body_new[t]  = s3_valid && trk_accept[t] && (s3_body_beats > BODY_W'(behind));
+  end
+
+  // A frame holds at least one beat after its header, so a beat at stage 2
+  // behind an accepted header is always inside it
+  always_comb begin
+    late_d = '0;
+    if (s3_valid && (trk_accept != '0)) begin
+      if (pipe_valid[0] && (s3_body_beats >= BODY_W'(order_input))) late_d = 2'd1;
+      else if (pipe_valid[1] && (s3_body_beats >= BODY_W'(order_s1))) late_d = 2'd2;
+      else if (pipe_valid[2]) late_d = 2'd3;
+    end
+  end
+
+  assign framed      = (body_left != '0) || (body_new != '0);
+  assign framed_late = late_d;
+  assign pin_state   = !pipe_empty || sync_held || (in_use != '0) || fill_busy_q || cut_wait_q;
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -33,6 +33,7 @@ module tb_framer;
       .hunt_expired(vif.hunt_expired),
       .idle        (vif.idle),
       .framed      (vif.framed),
+      .framed_late (vif.framed_late),
       .pin_state   (vif.pin_state),
       .events      (vif.events)
   );

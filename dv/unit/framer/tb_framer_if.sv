@@ -22,6 +22,7 @@ interface framer_if (
   logic                                         hunt_expired;
   logic                                         idle;
   logic                                         framed;
+  logic                   [                1:0] framed_late;
   logic                                         pin_state;
   sw_pkg::sw_events_t                           events;
 

@@ -1055,13 +1055,13 @@ package tb_framer_tests_pkg;
   // --------------------------------------------------------------------------
 
   // Frames with idle gaps and beats of zero between them, which form no
-  // frame. framed must be high from the cycle after each header is accepted
-  // to the cycle that takes the frame's last CRC beat, and low elsewhere.
-  // The frames have no idle cycle inside them, so the last CRC beat is taken
-  // exactly the frame's body beats after the accept.
+  // frame. A beat taken from the first beat after a frame's header to its
+  // last CRC beat is inside the frame, and no other beat is. framed marks
+  // such a beat in the cycle it is taken, and framed_late, at a header's
+  // accept, names the newest such beat already taken behind the header. The
+  // newest beat inside a frame known up to each cycle must then be the
+  // newest one taken, except in the cycles between a header and its accept.
   class sc_framed extends scenario;
-    int body;
-
     function new(string test_name, int unsigned seed);
       super.new(test_name, seed);
     endfunction
@@ -1069,8 +1069,7 @@ package tb_framer_tests_pkg;
     virtual function void build();
       frame f;
       for (int k = 0; k < 8; k++) begin
-        f = add(8'(k), 1'b1, 1'b1, 1'b0, 12);
-        body = f.length() - WINDOW_BEATS;
+        f = add(8'(k), 1'b1, 1'b1, 1'b0, (k == 3) ? 0 : 12);
         if (k % 2 == 1) s.idle(r.range(1, 6));
         if (k % 3 == 2) repeat (r.range(1, 3 * WORD_BEATS)) s.beat('0);
       end
@@ -1078,21 +1077,47 @@ package tb_framer_tests_pkg;
     endfunction
 
     virtual function void check(scoreboard sb, framer_model m);
-      bit expect_at[];
+      bit body[];
+      bit marked[];
+      bit pending[];
+      int newest_body;
+      int newest_marked;
       int mismatches;
-      expect_at = new[sb.framed_at.size()];
+      body    = new[sb.in_at.size()];
+      marked  = new[sb.in_at.size()];
+      pending = new[sb.in_at.size()];
+      foreach (s.items[i])
+      if (i < sb.in_at.size() && sb.in_at[i] != s.items[i].valid) begin
+        sb.error($sformatf("input sample %0d does not line up with the stream", i));
+        return;
+      end
+      foreach (frames[i])
+      for (int k = frames[i].start + WINDOW_BEATS; k < frames[i].start + frames[i].length(); k++)
+      if (s.beat_item[k] < body.size()) body[s.beat_item[k]] = 1;
+      foreach (sb.framed_at[c]) begin
+        if (sb.framed_at[c] && sb.in_at[c]) marked[c] = 1;
+        if (sb.framed_late_at[c] != 0) begin
+          if (c < sb.framed_late_at[c] || !sb.in_at[c-sb.framed_late_at[c]])
+            sb.error($sformatf("framed_late %0d in cycle %0d names no beat", sb.framed_late_at[c], c));
+          else marked[c-sb.framed_late_at[c]] = 1;
+        end
+      end
       foreach (sb.accept_cycles[i])
-      for (int c = sb.accept_cycles[i] + 1; c <= sb.accept_cycles[i] + body; c++)
-      if (c < expect_at.size()) expect_at[c] = 1;
+      for (int c = sb.accept_cycles[i] - 3; c < sb.accept_cycles[i]; c++)
+      if (c >= 0) pending[c] = 1;
       if (sb.accept_cycles.size() != 8)
         sb.error($sformatf("%0d headers accepted, expected 8", sb.accept_cycles.size()));
-      mismatches = 0;
-      foreach (expect_at[c]) begin
-        if (sb.framed_at[c] != expect_at[c]) begin
+      newest_body   = -1;
+      newest_marked = -1;
+      mismatches    = 0;
+      foreach (body[c]) begin
+        if (body[c]) newest_body = c;
+        if (marked[c]) newest_marked = c;
+        if (!pending[c] && newest_body != newest_marked) begin
           mismatches++;
           if (mismatches <= 4)
-            sb.error($sformatf("framed is %0b in cycle %0d, expected %0b", sb.framed_at[c], c,
-                               expect_at[c]));
+            sb.error($sformatf("cycle %0d: newest beat inside a frame %0d, marked %0d", c,
+                               newest_body, newest_marked));
         end
       end
     endfunction

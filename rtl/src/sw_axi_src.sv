@@ -20,6 +20,7 @@ module sw_axi_src #(
     input  logic             pins_idle,
     input  logic             pin_beat,
     input  logic             pins_framed,
+    input  logic     [  1:0] pins_framed_late,
     input  logic             pins_held,
     output logic             pins_cut,
     output logic             pins_off,
@@ -229,18 +230,19 @@ module sw_axi_src #(
   // Before the run takes the input, bank 0 fills first and nothing drains,
   // so a full bank is the checked frame that waits to be sent.
   sw_src_pins u_pins (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .busy       (busy),
-      .active     (active),
-      .frame_ready(|bank_full),
-      .pins_held  (pins_held),
-      .pin_beat   (pin_beat),
-      .pins_framed(pins_framed),
-      .run_end    (run_end),
-      .pin_timeout(pin_timeout),
-      .pins_cut   (pins_cut),
-      .pins_off   (pins_off)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .busy            (busy),
+      .active          (active),
+      .frame_ready     (|bank_full),
+      .pins_held       (pins_held),
+      .pin_beat        (pin_beat),
+      .pins_framed     (pins_framed),
+      .pins_framed_late(pins_framed_late),
+      .run_end         (run_end),
+      .pin_timeout     (pin_timeout),
+      .pins_cut        (pins_cut),
+      .pins_off        (pins_off)
   );
 
 endmodule

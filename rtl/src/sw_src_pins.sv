@@ -13,6 +13,7 @@ module sw_src_pins #(
     input  logic                 pins_held,
     input  logic                 pin_beat,
     input  logic                 pins_framed,
+    input  logic [          1:0] pins_framed_late,
     input  logic                 run_end,
     input  logic [TIMEOUT_W-1:0] pin_timeout,
     output logic                 pins_cut,
@@ -36,15 +37,19 @@ module sw_src_pins #(
   assign framed_beat = pin_beat && pins_framed;
   assign limit       = (pin_timeout < LIMIT_MIN) ? LIMIT_MIN : pin_timeout;
 
-  // The cycle that would make the count reach the limit is the cut cycle
-  assign pins_cut = waiting && !framed_beat && ((TIMEOUT_W + 1)'(wait_count) + 1'b1 ==
-                                                (TIMEOUT_W + 1)'(limit));
+  // The cycle that would make the count reach the limit is the cut cycle.
+  // A beat found inside a frame after the fact restarted the count at most
+  // three cycles ago, which the least limit of 8 keeps from being reached.
+  assign pins_cut = waiting && !framed_beat && (pins_framed_late == '0) &&
+                    ((TIMEOUT_W + 1)'(wait_count) + 1'b1 == (TIMEOUT_W + 1)'(limit));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_count <= '0;
     end else if (!waiting || framed_beat || pins_cut) begin
       wait_count <= '0;
+    end else if ((pins_framed_late != '0) && (wait_count >= TIMEOUT_W'(pins_framed_late))) begin
+      wait_count <= TIMEOUT_W'(pins_framed_late);
     end else begin
       wait_count <= wait_count + 1'b1;
     end

@@ -137,6 +137,7 @@ module sw_psn #(
   logic                                 pins_cut;
   logic                                 pins_off;
   logic                                 framer_framed;
+  logic       [         1:0]            framer_framed_late;
   logic                                 framer_pin_state;
   logic                                 src_valid;
   logic       [       W-1:0]            src_data;
@@ -263,24 +264,25 @@ module sw_psn #(
       .cfg_req_t(cfg_req_t),
       .cfg_rsp_t(cfg_rsp_t)
   ) u_axi_src (
-      .clk        (clk),
-      .rst_n      (clk_rst_n),
-      .axi_req    (axi_req),
-      .axi_rsp    (axi_rsp),
-      .bank       (bank),
-      .hold       (capture_active),
-      .pins_idle  (framer_idle),
-      .pin_beat   (pkt_in_valid),
-      .pins_framed(framer_framed),
-      .pins_held  (framer_pin_state),
-      .pins_cut   (pins_cut),
-      .pins_off   (pins_off),
-      .active     (src_active),
-      .out_valid  (src_valid),
-      .out_data   (src_data),
-      .cfg_req    (cfg_req),
-      .cfg_rsp    (src_cfg_rsp),
-      .irq        (src_irq)
+      .clk             (clk),
+      .rst_n           (clk_rst_n),
+      .axi_req         (axi_req),
+      .axi_rsp         (axi_rsp),
+      .bank            (bank),
+      .hold            (capture_active),
+      .pins_idle       (framer_idle),
+      .pin_beat        (pkt_in_valid),
+      .pins_framed     (framer_framed),
+      .pins_framed_late(framer_framed_late),
+      .pins_held       (framer_pin_state),
+      .pins_cut        (pins_cut),
+      .pins_off        (pins_off),
+      .active          (src_active),
+      .out_valid       (src_valid),
+      .out_data        (src_data),
+      .cfg_req         (cfg_req),
+      .cfg_rsp         (src_cfg_rsp),
+      .irq             (src_irq)
   );
 
   // Framer input select. Pins that were given up are not seen.
@@ -313,6 +315,7 @@ module sw_psn #(
       .hunt_expired(hunt_expired),
       .idle        (framer_idle),
       .framed      (framer_framed),
+      .framed_late (framer_framed_late),
       .pin_state   (framer_pin_state),
       .events      (framer_events)
   );

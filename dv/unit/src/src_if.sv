@@ -36,6 +36,7 @@ interface src_if #(
   logic                [W-1:0] framer_in_data;
   logic                        framer_idle;
   logic                        framer_framed;
+  logic                [  1:0] framer_framed_late;
   logic                        framer_pin_state;
   logic                        framer_filling;
   logic                        src_busy;

@@ -39,24 +39,25 @@ module tb_src;
       .cfg_req_t(sw_cfg_req_t),
       .cfg_rsp_t(sw_cfg_rsp_t)
   ) u_src (
-      .clk        (clk),
-      .rst_n      (vif.rst_n),
-      .axi_req    (vif.axi_req),
-      .axi_rsp    (vif.axi_rsp),
-      .bank       (vif.bank),
-      .hold       (vif.hold),
-      .pins_idle  (pins_idle),
-      .pin_beat   (vif.pin_beat),
-      .pins_framed(pins_framed),
-      .pins_held  (pins_held),
-      .pins_cut   (vif.pins_cut),
-      .pins_off   (vif.pins_off),
-      .active     (vif.active),
-      .out_valid  (vif.out_valid),
-      .out_data   (vif.out_data),
-      .cfg_req    (vif.cfg_req),
-      .cfg_rsp    (vif.cfg_rsp),
-      .irq        (vif.irq)
+      .clk             (clk),
+      .rst_n           (vif.rst_n),
+      .axi_req         (vif.axi_req),
+      .axi_rsp         (vif.axi_rsp),
+      .bank            (vif.bank),
+      .hold            (vif.hold),
+      .pins_idle       (pins_idle),
+      .pin_beat        (vif.pin_beat),
+      .pins_framed     (pins_framed),
+      .pins_framed_late(vif.use_framer ? vif.framer_framed_late : 2'd0),
+      .pins_held       (pins_held),
+      .pins_cut        (vif.pins_cut),
+      .pins_off        (vif.pins_off),
+      .active          (vif.active),
+      .out_valid       (vif.out_valid),
+      .out_data        (vif.out_data),
+      .cfg_req         (vif.cfg_req),
+      .cfg_rsp         (vif.cfg_rsp),
+      .irq             (vif.irq)
   );
 
   sw_axi_mem_model #(
@@ -106,6 +107,7 @@ module tb_src;
       .hunt_expired(framer_hunt_expired),
       .idle        (vif.framer_idle),
       .framed      (vif.framer_framed),
+      .framed_late (vif.framer_framed_late),
       .pin_state   (vif.framer_pin_state),
       .events      (framer_events)
   );

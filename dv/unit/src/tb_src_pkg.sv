@@ -983,6 +983,7 @@ package tb_src_pkg;
       bit sending;
       int leading;
       int zeros_ok;
+      longint unsigned taken;
       frames.delete();
       for (int i = 0; i < 3; i++) begin
         src_frame frame;
@@ -1013,11 +1014,20 @@ package tb_src_pkg;
       join_none
       cycles(20);
       start_run(MEM_BASE_WORD + 59000, frames.size(), 3);
+      while (!vif.active) @(posedge vif.clk);
+      taken = vif.cycle;
       wait_irq(name);
       sending = 0;
       cycles(64);
 
+      // No fill beat is fed, so F is zero
       check(cut_cycles.size() == 1, $sformatf("%s: %0d pulses", name, cut_cycles.size()));
+      if (cut_cycles.size() == 1) begin
+        $display("SOURCE_PIN_CUT: %s, input taken %0d cycles after the pulse, F = 0", name,
+                 taken - cut_cycles[0]);
+        check(taken - cut_cycles[0] <= 12, $sformatf(
+              "%s: input taken %0d cycles after the pulse", name, taken - cut_cycles[0]));
+      end
       leading = 0;
       while (leading < stream.size() && stream[leading] == '0) leading++;
       foreach (frames[i]) for (int k = 0; k < frames[i].beats(); k++) expected.push_back(frames[i].beat(k));

@@ -1054,8 +1054,8 @@ package tb_framer_tests_pkg;
   // Inside a frame
   // --------------------------------------------------------------------------
 
-  // Frames with idle gaps and beats of zero between them, which form no
-  // frame. A beat taken from the first beat after a frame's header to its
+  // Frames with idle cycles inside them, and idle gaps and beats of zero
+  // between them, which form no frame. A beat taken from the first beat after a frame's header to its
   // last CRC beat is inside the frame, and no other beat is. framed marks
   // such a beat in the cycle it is taken, and framed_late, at a header's
   // accept, names the newest such beat already taken behind the header. The
@@ -1069,7 +1069,7 @@ package tb_framer_tests_pkg;
     virtual function void build();
       frame f;
       for (int k = 0; k < 8; k++) begin
-        f = add(8'(k), 1'b1, 1'b1, 1'b0, (k == 3) ? 0 : 12);
+        f = add(8'(k), 1'b1, 1'b1, 1'b0, (k == 3) ? 0 : 12, 30);
         if (k % 2 == 1) s.idle(r.range(1, 6));
         if (k % 3 == 2) repeat (r.range(1, 3 * WORD_BEATS)) s.beat('0);
       end

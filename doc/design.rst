@@ -819,71 +819,136 @@ extra cycle or read.
 
 The wait bound of the interface specification (sections 6.7 and 16.5) is
 built in three places. The source counts and gives up the pins, the framer
-completes or breaks what it holds with zero beats, and the record path
+completes or breaks what it holds with fill beats, and the record path
 carries the CUT flag to the egress.
 
 The count sits in ``sw_src_pins``, and PIN_TIMEOUT and STATUS.PIN_CUT in
-``sw_src_regs``. A run waits while it is busy, a bank is full, ``active`` and
-``pins_idle`` are low and the pins have not been given up. Before ``active``
-rises nothing drains and bank 0 fills first, so a full bank is the checked
-frame that waits. ``pins_cut`` is decoded in the cycle that would bring the
-count to the limit, so it follows ``pkt_in_valid`` and the framer's ``idle``
-of the same cycle. The framer registers every use of it and its ``idle``
-does not depend on it, so no loop forms. ``pins_off`` rises after the pulse
-and falls with ``active`` when the run ends. At the top level it masks
-``pkt_in_valid`` at the framer input. The count stays at zero while
-``pins_off`` is high, so the pulse comes at most once in a run.
-
-The least limit of 8 cycles leaves the framer's candidate pipeline empty at
-the pulse, so the framer decides from settled state. It holds pin state when
-its primary tracker is inside a frame, or when ``sw_frame_candidate``
-reports a sync word in progress, the same terms that clear ``idle``. A frame
-whose beats have all arrived is not pin state and leaves with its own
-verdict. At the pulse the framer loads a fill count, and zero beats enter
-the candidate pipeline through its input, one per cycle, while the count is
-nonzero. The table gives the count and the report for each kind of pin
-state.
+``sw_src_regs``. A run waits while it is busy, a bank is full, ``active`` is
+low, the pins have not been given up and the framer is not idle. Before
+``active`` rises nothing drains and bank 0 fills first, so a full bank is the
+checked frame that waits. The count restarts when a pin beat arrives while
+the framer's ``framed`` output (``pins_framed`` at the source) is high, and
+is pulled back by ``framed_late``. The table lists the framer outputs that
+the source reads.
 
 .. list-table::
    :header-rows: 1
 
-   * - Pin state at the pulse
-     - Zero beats
+   * - Framer output
+     - Source input
+     - High when
+   * - ``idle``
+     - ``pins_idle``
+     - No pin beat is taken in the cycle and no pin state is held, as
+       interface specification section 16.5 defines it
+   * - ``framed``
+     - ``pins_framed``
+     - A beat taken now falls inside a frame that a tracker has accepted,
+       because the tracker has more beats of it to take than the candidate
+       pipeline holds, or because the header at stage 3 is accepted now and
+       its frame reaches past the beats behind it
+   * - ``framed_late``
+     - ``pins_framed_late``
+     - At a header's accept, the age in cycles (1 to 3) of the newest beat
+       already taken behind the header that falls inside its frame, else 0
+   * - ``pin_state``
+     - ``pins_held``
+     - The candidate pipeline holds a beat, a sync word is in progress, a
+       bank is in use, or a cut is being filled or waits for the pipeline
+
+The three outputs are decoded from framer registers alone. The source forms
+"not idle" as ``pin_beat`` or ``pins_held``, which equals ``!pins_idle`` at
+the top level while ``active`` and ``pins_off`` are low, and uses
+``pins_idle`` only for the takeover. ``pins_held`` and ``pins_framed_late``
+are source ports that the port table of interface specification section
+16.8 does not list. The only path from ``pkt_in_valid`` to ``pins_cut`` is
+therefore the source's own gating of ``pin_beat`` with ``pins_framed`` and
+``pins_held``, and from there into the source's count and the framer's
+cut registers. It does not pass through the framer's idle decode.
+
+A header is checked at stage 3, four cycles after its last beat is taken,
+so the beats taken in between are known to be inside the frame only at the
+accept. The source then sets the count to ``framed_late`` if it is higher,
+which gives the count it would hold had it restarted at the newest of those
+beats, and gives up no pins in that cycle. The count reaches the limit in
+the three cycles before the accept only when no beat inside a frame came
+for that long, for example when a sync word and header follow a frame on
+the 8-bit bus at a limit of 8 to 11. The pins are then given up before the
+late beats are known, and the frame that the header starts is cut at the
+decision below.
+
+``pins_off`` rises after the pulse and falls once the run has ended and
+``pins_held`` is low, so an abort during the fill keeps the pins unseen.
+At the top level it masks ``pkt_in_valid`` at the framer input. The count
+stays at zero while ``pins_off`` is high, so the pulse comes at most once in
+a run.
+
+Beats that form no frame do not hold off the pulse, so pin beats can still
+be in the candidate pipeline when it comes, including one in the cycle of
+the pulse. The framer marks the cut as waiting and decides once the
+pipeline is empty, so every frame whose last beat arrived before the pulse
+has its verdict first. This adds up to five cycles to the takeover after the
+pulse. It holds pin state when its primary tracker is inside a frame, or
+when ``sw_frame_candidate`` reports a sync word in progress, the same terms
+that clear ``idle``. A frame whose beats have all arrived is not pin state
+and leaves with its own verdict. At the decision the framer loads a fill
+count, and fill beats (value zero) enter the candidate pipeline through its
+input, one per cycle, while the count is nonzero. The table gives the count
+and the report for each kind of pin state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pin state at the decision
+     - Fill beats
      - Report
-   * - Frame tracked in LOCKED or provisional
+   * - Frame tracked in LOCKED
      - Beats that the frame lacks
      - Its verdict fails and carries CUT
+   * - Provisional frame
+     - Beats that the frame lacks
+     - Its verdict fails and carries CUT, and the sequencer takes it as a
+       false sync with a record
    * - Frame being adopted
      - Beats that the frame lacks
-     - CUT record with the frame's SEQ at the pulse
+     - CUT record with the frame's SEQ at the decision
    * - Partial sync word
      - 1
-     - CUT record with SEQ zero at the pulse
+     - CUT record with SEQ zero at the decision
    * - Whole sync word and part of a header
      - The rest of the header
-     - CUT record with SEQ zero at the pulse
+     - CUT record with SEQ zero at the decision
    * - None
      - 0
      - None
 
 While the fill runs, the header check of both trackers fails, so a header
-that a zero beat completes is never accepted. A cut provisional frame ends
-on the path of a passing one, which loads the reference frame and enters
-LOCKED at its boundary, and the second tracker and the held frame are
-dropped at the pulse. A cut adopted frame ends as a failed one, so the
-framer hunts. Once the last zero beat has left the pipeline the framer
+that a fill beat completes is never accepted. The second tracker and the
+held frame are dropped at the decision. A cut provisional frame ends as a
+failed one, except that the framer neither swaps the trackers nor adopts.
+The reference frame is not loaded, and the primary tracker hunts from the
+beat after the frame. A cut adopted frame ends as a failed one, so the
+framer hunts. Once the last fill beat has left the pipeline the framer
 checks its state again and loads a new count if pin state remains. This
 happens only when the last pin beats of a frame that did not end in LOCKED
-form a sync word, which the zero beats then break.
+form a sync word, which the fill beats then break.
 
 A cut verdict carries ``vrd_cut`` in ``fstream_t``. A CUT record without a
-frame is a delay line entry pushed at the pulse with ``cut`` set and its SEQ
-in the data field, and the output stage sends it as a descriptor with
+frame is a delay line entry pushed at the decision with ``cut`` set and its
+SEQ in the data field, and the output stage sends it as a descriptor with
 ``cut`` set and a passing verdict, as it sends an ADOPT record. The framer
 clears ``pending`` at that push. No later candidate can use the beats held
-back for the sync window, so the record leaves behind every earlier beat
-and record. In the sequencer's ingest a cut verdict is never a false sync,
-and a CUT record without a frame writes one control item that invalidates
-unload and makes the open pattern unclean without closing it. It raises no
-counter event. ``sw_record_t`` and ``sw_status_t`` carry CUT at bit 28 of the
-status header, and the egress keeps it in LAST_RECORD.
+back for the sync window, and the output stage sends the record only after
+the verdict it holds, so the record leaves behind every earlier beat and
+verdict. The sequencer then keeps it behind them, because a record waiting
+for its capture outcome stops the issue of later control items. The
+assertion ``a_cut_record_behind_frames`` in the framer checks that no last
+beat of a delivered frame is in the line when the record leaves it.
+
+In the sequencer's ingest a cut provisional frame is a false sync that still
+makes a record, with CRCE and CUT set and MISS and CAP zero. It is counted
+as a CRC error, and it does not move the SEQ that the issue stage's record
+order check follows. A CUT record without a frame writes one control item
+that invalidates unload and makes the open pattern unclean without closing
+it. It raises no counter event. ``sw_record_t`` and ``sw_status_t`` carry CUT
+at bit 28 of the status header, and the egress keeps it in LAST_RECORD.

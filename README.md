@@ -47,8 +47,9 @@ in fuses.
 - An in-system source, an AXI4 read manager that fetches frames from memory,
   checks their header and CRC, refetches failing frames and feeds the framer,
   taking over the input only while no pin frame is in progress. Pins that
-  stay silent for PIN_TIMEOUT cycles while a run waits are given up, and the
-  framer completes what it holds with zero beats and reports the cut.
+  send no beat inside a frame for PIN_TIMEOUT cycles while a run waits are
+  given up, and the framer completes what it holds with fill beats and
+  reports the cut.
 - Both resets assert asynchronously and release through a synchronizer in
   their own clock domain.
 - Eight (large) or two (small) BIST groups with a microcoded March sequencer,
@@ -369,3 +370,25 @@ check, or a weakness found by a probe or by reasoning.
     eight-entry head buffer cost the large-build egress 224 cells and
     0.073 ns of setup slack over its former two FIFO banks, while the
     sequencer lost 461 cells (`make synth-unit`, unit runs).
+36. The port table of the interface specification (section 16.8) names
+    `pins_framed` but not `pins_held` and `pins_framed_late`, which the
+    source also takes from the framer (design document, section 10). They
+    keep `pins_cut` off the framer's idle decode and let a beat that the
+    header check finds inside a frame restart the pin wait count.
+37. The header check ends four cycles after a header's last beat, so the
+    pins can be given up up to three cycles before the beats behind a
+    header are known to be inside its frame. This needs a wait with no beat
+    inside a frame for the whole limit, as on the 8-bit bus at a limit of 8
+    to 11 with frames back to back, and that frame is then cut. No test
+    drives the case.
+38. The framer decides a pin cut once its candidate pipeline is empty,
+    because beats that form no frame no longer hold off the pulse. A pin
+    beat taken in the four cycles before the pulse therefore delays the
+    fill by up to five cycles. The takeover bound of F + 12 cycles
+    (interface specification, section 16.5) held in the runs that measure
+    it (`src_small`, `src_large`, SOURCE_PIN_CUT), but none of them has a
+    frame whose header is accepted during that wait.
+39. The record of a cut provisional frame has CRCE set, so it is counted in
+    FRAMES_CRC_ERR and sets IRQ_STATUS.CRC_ERR like any record with CRCE.
+    The interface specification (section 6.7) says only that a CUT record
+    with CRCE clear is counted nowhere.

@@ -239,6 +239,9 @@ module sw_framer_relock #(
   logic             prov;
   logic             hunt_expired;
   logic             idle;
+  logic             framed;
+  logic       [1:0] framed_late;
+  logic             pin_state;
   sw_events_t       events;
 
   sw_framer #(
@@ -251,6 +254,7 @@ module sw_framer_relock #(
       .rst_n       (rst_n),
       .in_valid    (in_valid),
       .in_data     (in_data),
+      .pins_cut    (1'b0),
       .bank        (bank_use),
       .seq_window  (seq_window),
       .hunt_limit  (hunt_limit),
@@ -262,6 +266,9 @@ module sw_framer_relock #(
       .prov        (prov),
       .hunt_expired(hunt_expired),
       .idle        (idle),
+      .framed      (framed),
+      .framed_late (framed_late),
+      .pin_state   (pin_state),
       .events      (events)
   );
 
@@ -483,6 +490,16 @@ module sw_framer_relock #(
   always_comb begin
     if (!init_q) assume (!rst_n);
     else assume (rst_n);
+  end
+
+  // pins_cut is tied low, so the framer's fill never starts. Its state
+  // keeps the reset value, an invariant that is inductive on its own, and it
+  // is assumed so that the induction does not start inside a fill.
+  always_comb begin
+    if (rst_n) begin
+      assume (!u_framer.fill_busy_q && (u_framer.fill_left_q == '0) && !u_framer.cut_frame_q &&
+              !u_framer.cut_wait_q);
+    end
   end
 
   always_ff @(posedge clk) begin

@@ -18,6 +18,12 @@ module sw_axi_src #(
     input  bank_t    [  1:0] bank,
     input  logic             hold,
     input  logic             pins_idle,
+    input  logic             pin_beat,
+    input  logic             pins_framed,
+    input  logic     [  1:0] pins_framed_late,
+    input  logic             pins_held,
+    output logic             pins_cut,
+    output logic             pins_off,
     output logic             active,
     output logic             out_valid,
     output logic     [W-1:0] out_data,
@@ -65,6 +71,7 @@ module sw_axi_src #(
   logic               refetch;
   logic               check_fail;
   logic               resp_fail;
+  logic [       15:0] pin_timeout;
 
   sw_src_regs #(
       .cfg_req_t(cfg_req_t),
@@ -79,6 +86,7 @@ module sw_axi_src #(
       .base_addr  (base_addr),
       .frame_count(frame_count),
       .retry_limit(retry_limit),
+      .pin_timeout(pin_timeout),
       .busy       (busy),
       .active     (active),
       .run_done   (run_done),
@@ -90,6 +98,7 @@ module sw_axi_src #(
       .refetch    (refetch),
       .check_fail (check_fail),
       .resp_fail  (resp_fail),
+      .pins_cut   (pins_cut),
       .irq        (irq)
   );
 
@@ -212,6 +221,28 @@ module sw_axi_src #(
       .active     (active),
       .out_valid  (out_valid),
       .out_data   (out_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Pin wait bound
+  // --------------------------------------------------------------------------
+
+  // Before the run takes the input, bank 0 fills first and nothing drains,
+  // so a full bank is the checked frame that waits to be sent.
+  sw_src_pins u_pins (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .busy            (busy),
+      .active          (active),
+      .frame_ready     (|bank_full),
+      .pins_held       (pins_held),
+      .pin_beat        (pin_beat),
+      .pins_framed     (pins_framed),
+      .pins_framed_late(pins_framed_late),
+      .run_end         (run_end),
+      .pin_timeout     (pin_timeout),
+      .pins_cut        (pins_cut),
+      .pins_off        (pins_off)
   );
 
 endmodule

@@ -134,6 +134,11 @@ module sw_psn #(
 
   logic                                 src_active;
   logic                                 framer_idle;
+  logic                                 pins_cut;
+  logic                                 pins_off;
+  logic                                 framer_framed;
+  logic       [         1:0]            framer_framed_late;
+  logic                                 framer_pin_state;
   logic                                 src_valid;
   logic       [       W-1:0]            src_data;
   logic                                 framer_in_valid;
@@ -259,23 +264,29 @@ module sw_psn #(
       .cfg_req_t(cfg_req_t),
       .cfg_rsp_t(cfg_rsp_t)
   ) u_axi_src (
-      .clk      (clk),
-      .rst_n    (clk_rst_n),
-      .axi_req  (axi_req),
-      .axi_rsp  (axi_rsp),
-      .bank     (bank),
-      .hold     (capture_active),
-      .pins_idle(framer_idle),
-      .active   (src_active),
-      .out_valid(src_valid),
-      .out_data (src_data),
-      .cfg_req  (cfg_req),
-      .cfg_rsp  (src_cfg_rsp),
-      .irq      (src_irq)
+      .clk             (clk),
+      .rst_n           (clk_rst_n),
+      .axi_req         (axi_req),
+      .axi_rsp         (axi_rsp),
+      .bank            (bank),
+      .hold            (capture_active),
+      .pins_idle       (framer_idle),
+      .pin_beat        (pkt_in_valid),
+      .pins_framed     (framer_framed),
+      .pins_framed_late(framer_framed_late),
+      .pins_held       (framer_pin_state),
+      .pins_cut        (pins_cut),
+      .pins_off        (pins_off),
+      .active          (src_active),
+      .out_valid       (src_valid),
+      .out_data        (src_data),
+      .cfg_req         (cfg_req),
+      .cfg_rsp         (src_cfg_rsp),
+      .irq             (src_irq)
   );
 
-  // Framer input select
-  assign framer_in_valid = src_active ? src_valid : pkt_in_valid;
+  // Framer input select. Pins that were given up are not seen.
+  assign framer_in_valid = src_active ? src_valid : (pkt_in_valid && !pins_off);
   assign framer_in_data  = src_active ? src_data : pkt_in_data;
 
   // --------------------------------------------------------------------------
@@ -291,6 +302,7 @@ module sw_psn #(
       .rst_n       (clk_rst_n),
       .in_valid    (framer_in_valid),
       .in_data     (framer_in_data),
+      .pins_cut    (pins_cut),
       .bank        (bank),
       .seq_window  (seq_window),
       .hunt_limit  (hunt_limit),
@@ -302,6 +314,9 @@ module sw_psn #(
       .prov        (prov),
       .hunt_expired(hunt_expired),
       .idle        (framer_idle),
+      .framed      (framer_framed),
+      .framed_late (framer_framed_late),
+      .pin_state   (framer_pin_state),
       .events      (framer_events)
   );
 
@@ -589,6 +604,9 @@ module sw_psn #(
 `ifndef SYNTHESIS
   a_out_known :
   assert property (@(posedge clk) disable iff (!clk_rst_n) !$isunknown(pkt_out_valid));
+  a_no_pin_beat_off :
+  assert property (@(posedge clk) disable iff (!clk_rst_n)
+      (pins_off || src_active) && framer_in_valid |-> src_active && src_valid);
   a_core_quiet_in_reset :
   assert property (@(posedge clk) !clk_rst_n |-> core_req == '0);
   logic [GROUPS-1:0] bist_ready;

@@ -14,6 +14,7 @@ rtl/src/sw_axi_rd.sv
 rtl/src/sw_src_regs.sv
 rtl/src/sw_src_fetch.sv
 rtl/src/sw_src_out.sv
+rtl/src/sw_src_pins.sv
 rtl/src/sw_axi_src.sv
 dv/common/sw_axi_mem_model.sv
 dv/unit/src/src_if.sv

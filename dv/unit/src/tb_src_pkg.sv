@@ -31,12 +31,19 @@ package tb_src_pkg;
   localparam logic [19:0] R_REFETCHES = SW_BASE_SRC + 20'h024;
   localparam logic [19:0] R_CHECK_ERRORS = SW_BASE_SRC + 20'h028;
   localparam logic [19:0] R_RESP_ERRORS = SW_BASE_SRC + 20'h02C;
+  localparam logic [19:0] R_PIN_TIMEOUT = SW_BASE_SRC + 20'h030;
 
   localparam int ST_BUSY = 0;
   localparam int ST_ACTIVE = 1;
   localparam int ST_DONE = 2;
   localparam int ST_ERROR = 3;
   localparam int ST_ABORTED = 4;
+  localparam int ST_PIN_CUT = 5;
+
+  // Pin wait bound of the interface specification: PIN_TIMEOUT at reset,
+  // and the least limit
+  localparam int PIN_TIMEOUT_RESET = 1024;
+  localparam int PIN_LIMIT_MIN = 8;
 
   localparam int CODE_CHECK = 1;
   localparam int CODE_RESPONSE = 2;
@@ -146,8 +153,11 @@ package tb_src_pkg;
     logic                   [W-1:0] stream       [$];
     int                             verdicts_ok;
     int                             verdicts_bad;
+    int                             verdicts_cut;
+    int                             cut_records;
     int                             hold_percent;
     bit                             monitor_on;
+    longint unsigned                cut_cycles   [$];
     int                             seq;
 
     function new(virtual src_if #(.W(W)) vif, axi_mem_store store);
@@ -218,6 +228,7 @@ package tb_src_pkg;
       fork
         forever begin
           @(posedge vif.clk);
+          if (vif.rst_n && vif.pins_cut) cut_cycles.push_back(vif.cycle);
           if (vif.rst_n && vif.out_valid && monitor_on) begin
             got.push_back(vif.out_data);
             got_cycle.push_back(vif.cycle);
@@ -226,6 +237,8 @@ package tb_src_pkg;
             if (vif.framer_in_valid) stream.push_back(vif.framer_in_data);
             if (vif.verdict_valid && vif.verdict_ok) verdicts_ok++;
             if (vif.verdict_valid && !vif.verdict_ok) verdicts_bad++;
+            if (vif.verdict_valid && vif.verdict_cut) verdicts_cut++;
+            if (vif.cut_record) cut_records++;
           end
         end
         forever begin
@@ -734,7 +747,8 @@ package tb_src_pkg;
       logic [31:0] rdata;
       bit err;
       src_frame frames[$];
-      access (0, SW_BASE_SRC + 20'h030, 0, rdata, err);
+      expect_reg(R_PIN_TIMEOUT, PIN_TIMEOUT_RESET, "registers");
+      access (0, SW_BASE_SRC + 20'h034, 0, rdata, err);
       check(err, "registers: unmapped offset answered without error");
       access (1, R_STATUS, 0, rdata, err);
       check(err, "registers: write to STATUS accepted");
@@ -754,8 +768,10 @@ package tb_src_pkg;
       write(R_BASE, 32'h0, 1);
       write(R_COUNT, 1, 1);
       write(R_RETRY, 1, 1);
+      write(R_PIN_TIMEOUT, 16, 1);
       write(R_CTRL, 1, 1);
       expect_reg(R_COUNT, frames.size(), "registers");
+      expect_reg(R_PIN_TIMEOUT, PIN_TIMEOUT_RESET, "registers");
       wait_irq("registers");
       expect_beats(frames, frames.size(), "registers");
       expect_end(0, frames.size(), 0, "registers");
@@ -878,6 +894,242 @@ package tb_src_pkg;
       expect_end(0, frames.size(), 0, name);
     endtask
 
+    // A pin frame stops after stop_after beats and the pins stay quiet, so
+    // the run gives them up. The framer sees the pin beats and then the
+    // source's frames. A frame that was in progress fails with CUT, and
+    // other pin state gives one CUT record. The input is taken at most
+    // F + 12 cycles after the pulse, where F is the beats the frame lacked.
+    task automatic handover_cut(int stop_after, string name);
+      src_frame pin;
+      src_frame frames[$];
+      logic [W-1:0] expected[$];
+      logic [31:0] status;
+      longint unsigned taken;
+      int lacked;
+      bit in_frame;
+      pin = new(1, 3, seq, 1, 1);
+      seq = (seq + 1) % 256;
+      frames.delete();
+      for (int i = 0; i < 3; i++) begin
+        src_frame frame;
+        frame = new($urandom_range(1), $urandom_range(12, 1), seq, 1, 1);
+        frames.push_back(frame);
+        seq = (seq + 1) % 256;
+      end
+      place(frames, MEM_BASE_WORD + 57000);
+      store.defaults();
+      stream.delete();
+      verdicts_ok  = 0;
+      verdicts_bad = 0;
+      verdicts_cut = 0;
+      cut_records  = 0;
+      in_frame = stop_after >= 2 * 32 / W;
+      lacked   = in_frame ? pin.beats() - stop_after : 0;
+      write(R_PIN_TIMEOUT, 16);
+
+      for (int k = 0; k < stop_after; k++) begin
+        @(negedge vif.clk);
+        vif.pin_valid = 1'b1;
+        vif.pin_data  = pin.beat(k);
+      end
+      @(negedge vif.clk);
+      vif.pin_valid = 1'b0;
+      vif.pin_data  = '0;
+
+      cut_cycles.delete();
+      start_run(MEM_BASE_WORD + 57000, frames.size(), 3);
+      while (!vif.active) @(posedge vif.clk);
+      taken = vif.cycle;
+      check(cut_cycles.size() == 1, $sformatf("%s: %0d pulses", name, cut_cycles.size()));
+      if (cut_cycles.size() == 1) begin
+        $display("SOURCE_PIN_CUT: %s, input taken %0d cycles after the pulse, F = %0d", name,
+                 taken - cut_cycles[0], lacked);
+        check(taken - cut_cycles[0] <= longint'(lacked + 12), $sformatf(
+              "%s: input taken %0d cycles after the pulse, %0d beats lacked", name,
+              taken - cut_cycles[0], lacked));
+      end
+
+      wait_irq(name);
+      cycles(64);
+      for (int k = 0; k < stop_after; k++) expected.push_back(pin.beat(k));
+      foreach (frames[i]) for (int k = 0; k < frames[i].beats(); k++) expected.push_back(frames[i].beat(k));
+      check(stream == expected, $sformatf(
+            "%s: framer input of %0d beats is not the pin beats and %0d frames (%0d beats)",
+            name, stream.size(), frames.size(), expected.size()));
+      if (in_frame) begin
+        check(verdicts_bad == 1 && verdicts_cut == 1 && cut_records == 0 && verdicts_ok == 3,
+              $sformatf("%s: verdicts %0d passed, %0d failed, %0d cut, %0d CUT records", name,
+                        verdicts_ok, verdicts_bad, verdicts_cut, cut_records));
+      end else begin
+        check(verdicts_bad == 0 && verdicts_cut == 0 && cut_records == 1 && verdicts_ok == 3,
+              $sformatf("%s: verdicts %0d passed, %0d failed, %0d cut, %0d CUT records", name,
+                        verdicts_ok, verdicts_bad, verdicts_cut, cut_records));
+      end
+      expect_end(0, frames.size(), 0, name);
+      read(R_STATUS, status);
+      check(status[ST_PIN_CUT], $sformatf("%s: PIN_CUT clear in status 0x%08h", name, status));
+      write(R_PIN_TIMEOUT, PIN_TIMEOUT_RESET);
+    endtask
+
+    // The pins keep sending beats of zero, which never make a sync word, so
+    // no beat is inside a frame and the count runs on. The run gives the pins
+    // up after PIN_TIMEOUT waiting cycles, the framer holds no pin state, so
+    // there is no CUT record and no cut verdict, and the run takes the input.
+    // The framer sees the zero beats until the pulse and then the frames.
+    task automatic handover_noise(string name);
+      src_frame frames[$];
+      logic [W-1:0] expected[$];
+      logic [31:0] status;
+      bit sending;
+      int leading;
+      int zeros_ok;
+      longint unsigned taken;
+      frames.delete();
+      for (int i = 0; i < 3; i++) begin
+        src_frame frame;
+        frame = new($urandom_range(1), $urandom_range(12, 1), seq, 1, 1);
+        frames.push_back(frame);
+        seq = (seq + 1) % 256;
+      end
+      place(frames, MEM_BASE_WORD + 59000);
+      store.defaults();
+      stream.delete();
+      verdicts_ok  = 0;
+      verdicts_bad = 0;
+      verdicts_cut = 0;
+      cut_records  = 0;
+      cut_cycles.delete();
+      write(R_PIN_TIMEOUT, 16);
+
+      sending = 1;
+      fork
+        begin
+          while (sending) begin
+            @(negedge vif.clk);
+            vif.pin_valid = 1'b1;
+            vif.pin_data  = '0;
+          end
+          vif.pin_valid = 1'b0;
+        end
+      join_none
+      cycles(20);
+      start_run(MEM_BASE_WORD + 59000, frames.size(), 3);
+      while (!vif.active) @(posedge vif.clk);
+      taken = vif.cycle;
+      wait_irq(name);
+      sending = 0;
+      cycles(64);
+
+      // No fill beat is fed, so F is zero
+      check(cut_cycles.size() == 1, $sformatf("%s: %0d pulses", name, cut_cycles.size()));
+      if (cut_cycles.size() == 1) begin
+        $display("SOURCE_PIN_CUT: %s, input taken %0d cycles after the pulse, F = 0", name,
+                 taken - cut_cycles[0]);
+        check(taken - cut_cycles[0] <= 12, $sformatf(
+              "%s: input taken %0d cycles after the pulse", name, taken - cut_cycles[0]));
+      end
+      leading = 0;
+      while (leading < stream.size() && stream[leading] == '0) leading++;
+      foreach (frames[i]) for (int k = 0; k < frames[i].beats(); k++) expected.push_back(frames[i].beat(k));
+      zeros_ok = (stream.size() >= expected.size()) &&
+          (stream[stream.size()-expected.size():stream.size()-1] == expected);
+      check(zeros_ok && leading > 0 && leading == stream.size() - expected.size(), $sformatf(
+            "%s: framer input of %0d beats is not %0d zero beats and the %0d frames", name,
+            stream.size(), leading, frames.size()));
+      check(verdicts_ok == 3 && verdicts_bad == 0 && verdicts_cut == 0 && cut_records == 0,
+            $sformatf("%s: verdicts %0d passed, %0d failed, %0d cut, %0d CUT records", name,
+                      verdicts_ok, verdicts_bad, verdicts_cut, cut_records));
+      expect_end(0, frames.size(), 0, name);
+      read(R_STATUS, status);
+      check(status[ST_PIN_CUT], $sformatf("%s: PIN_CUT clear in status 0x%08h", name, status));
+      write(R_PIN_TIMEOUT, PIN_TIMEOUT_RESET);
+    endtask
+
+    // A pin frame stops in its payload and the run gives the pins up. The run
+    // is aborted while the framer still fills the cut frame, and the pins
+    // send beats from then on. pins_off stays high until the run has ended
+    // and the framer holds no pin state, so no pin beat reaches the framer
+    // during the fill. The cut frame still fails with CUT.
+    task automatic handover_abort(string name);
+      src_frame pin;
+      src_frame frames[$];
+      logic [31:0] status;
+      bit sending;
+      bit fill_seen;
+      bit ended_in_fill;
+      bit overlap;
+      int pin_beats_after;
+      int stop_after;
+      pin = new(1, 40, seq, 1, 1);
+      seq = (seq + 1) % 256;
+      make_frames(frames, 3, 1, 12);
+      place(frames, MEM_BASE_WORD + 60000);
+      store.defaults();
+      stream.delete();
+      verdicts_ok  = 0;
+      verdicts_bad = 0;
+      verdicts_cut = 0;
+      cut_records  = 0;
+      cut_cycles.delete();
+      write(R_PIN_TIMEOUT, 8);
+      stop_after = 2 * 32 / W + 2;
+
+      for (int k = 0; k < stop_after; k++) begin
+        @(negedge vif.clk);
+        vif.pin_valid = 1'b1;
+        vif.pin_data  = pin.beat(k);
+      end
+      @(negedge vif.clk);
+      vif.pin_valid = 1'b0;
+      vif.pin_data  = '0;
+
+      start_run(MEM_BASE_WORD + 60000, frames.size(), 3);
+      while (cut_cycles.size() == 0) @(posedge vif.clk);
+      write(R_CTRL, 32'h2);
+
+      // Pin beats of a pattern that never makes a sync word
+      sending = 1;
+      fork
+        begin
+          while (sending) begin
+            @(negedge vif.clk);
+            vif.pin_valid = 1'b1;
+            vif.pin_data  = W'(32'hA5A5_A5A5);
+          end
+          vif.pin_valid = 1'b0;
+          vif.pin_data  = '0;
+        end
+      join_none
+
+      fill_seen       = 0;
+      ended_in_fill   = 0;
+      overlap         = 0;
+      pin_beats_after = 0;
+      repeat (400) begin
+        @(posedge vif.clk);
+        if (vif.framer_filling) fill_seen = 1;
+        if (vif.framer_filling && !vif.src_busy) ended_in_fill = 1;
+        if (vif.framer_filling && vif.framer_in_valid) overlap = 1;
+        if (!vif.framer_filling && vif.framer_in_valid && !vif.active) pin_beats_after++;
+      end
+      sending = 0;
+      cycles(8);
+
+      read(R_STATUS, status);
+      check(status[ST_ABORTED] && status[ST_PIN_CUT], $sformatf(
+            "%s: status 0x%08h after the abort", name, status));
+      check(fill_seen && ended_in_fill, $sformatf(
+            "%s: the run did not end during the fill (fill seen %0b)", name, fill_seen));
+      check(!overlap, $sformatf("%s: a pin beat reached the framer during the fill", name));
+      check(!vif.pins_off && pin_beats_after > 0, $sformatf(
+            "%s: pins_off %0b and %0d pin beats after the fill", name, vif.pins_off,
+            pin_beats_after));
+      check(verdicts_cut == 1 && verdicts_bad == 1 && cut_records == 0, $sformatf(
+            "%s: verdicts %0d failed, %0d cut, %0d CUT records", name, verdicts_bad,
+            verdicts_cut, cut_records));
+      write(R_PIN_TIMEOUT, PIN_TIMEOUT_RESET);
+    endtask
+
     task automatic test_handover();
       int beats;
       src_frame probe;
@@ -890,7 +1142,125 @@ package tb_src_pkg;
         handover(k, 300, $sformatf("handover %0d", k));
       end
       handover(beats, 300, "handover whole frame");
+      // Inside the sync word, inside the header, in the payload and in the
+      // CRC field
+      handover_cut(1, "cut in the sync word");
+      handover_cut(32 / W + 1, "cut in the header");
+      handover_cut(2 * 32 / W + 2, "cut in the payload");
+      handover_cut(beats - 1, "cut in the CRC field");
+      handover_noise("pins send beats that form no frame");
+      handover_abort("abort while the framer fills a cut frame");
       vif.use_framer = 1'b0;
+    endtask
+
+    // The pins stream a frame while a run starts, so the run does not wait.
+    // They stop in cycle c0 and, when beat_at is positive, give one more beat
+    // in cycle c0 + beat_at, inside a frame when beat_framed is set. The pins
+    // are given up in the cycle in which the run has waited max(PIN_TIMEOUT,
+    // 8) cycles without a beat inside a frame.
+    task automatic pin_cut_run(int timeout, int beat_at, string name, bit beat_framed = 1);
+      src_frame frames[$];
+      logic [31:0] status;
+      longint unsigned c0;
+      longint unsigned expected;
+      int limit;
+      bit off_low;
+      bit off_early;
+      bit active_seen;
+      make_frames(frames, 2, 4, 12);
+      place(frames, MEM_BASE_WORD + 62000);
+      store.defaults();
+      store.latency_min = 2;
+      store.latency_max = 4;
+      limit = (timeout < PIN_LIMIT_MIN) ? PIN_LIMIT_MIN : timeout;
+      expected = (beat_framed && beat_at > 0 && beat_at < limit) ? longint'(beat_at + limit) :
+          longint'(limit - 1);
+
+      write(R_PIN_TIMEOUT, timeout);
+      expect_reg(R_PIN_TIMEOUT, timeout & 32'hFFFF, name);
+      @(negedge vif.clk);
+      vif.pins_idle = 1'b0;
+      vif.pin_valid = 1'b1;
+      start_run(MEM_BASE_WORD + 62000, frames.size(), 3);
+      cut_cycles.delete();
+
+      // Long enough for the first frame to be checked
+      repeat (300) @(posedge vif.clk);
+      check(!vif.active && cut_cycles.size() == 0, $sformatf(
+            "%s: input taken or pins given up while the pins stream", name));
+      write(R_PIN_TIMEOUT, 5, 1);
+      expect_reg(R_PIN_TIMEOUT, timeout & 32'hFFFF, name);
+
+      @(negedge vif.clk);
+      vif.pin_valid = 1'b0;
+      @(posedge vif.clk);
+      c0 = vif.cycle;
+      off_early = 0;
+      for (int i = 1; i < 3 * limit + 8; i++) begin
+        @(negedge vif.clk);
+        vif.pin_valid   = (i == beat_at);
+        vif.pins_framed = (i != beat_at) || beat_framed;
+        @(posedge vif.clk);
+        if (vif.pins_off && vif.cycle <= c0 + expected) off_early = 1;
+      end
+      @(negedge vif.clk);
+      vif.pin_valid   = 1'b0;
+      vif.pins_framed = 1'b1;
+      check(cut_cycles.size() == 1 && cut_cycles[0] == c0 + expected, $sformatf(
+            "%s: %0d pulses, first in cycle c0 + %0d, expected one in c0 + %0d", name,
+            cut_cycles.size(), (cut_cycles.size() != 0) ? cut_cycles[0] - c0 : 0, expected));
+      check(!off_early && vif.pins_off, $sformatf("%s: pins_off not from the cycle after the pulse",
+                                                  name));
+      read(R_STATUS, status);
+      check(status[ST_BUSY] && !status[ST_ACTIVE] && status[ST_PIN_CUT] && !status[ST_DONE],
+            $sformatf("%s: status 0x%08h after the pulse", name, status));
+
+      // The pins go idle, the run takes the input and ends as usual
+      vif.pins_idle = 1'b1;
+      off_low = 0;
+      active_seen = 0;
+      // The run ends in the cycle before active falls, and pins_off with it
+      while (!vif.irq) begin
+        @(posedge vif.clk);
+        if (vif.active) active_seen = 1;
+        if (vif.pins_off != (vif.active || !active_seen)) off_low = 1;
+      end
+      check(!off_low && active_seen, $sformatf("%s: pins_off does not end with the run", name));
+      cycles(4);
+      check(!vif.pins_off, $sformatf("%s: pins_off still high after the run", name));
+      expect_beats(frames, frames.size(), name);
+      expect_end(0, frames.size(), 0, name);
+      read(R_STATUS, status);
+      check(status[ST_PIN_CUT], $sformatf("%s: PIN_CUT cleared by the end of the run", name));
+      check(cut_cycles.size() == 1, $sformatf("%s: %0d pulses in the run", name, cut_cycles.size()));
+    endtask
+
+    task automatic test_pin_cut();
+      src_frame frames[$];
+      logic [31:0] status;
+      pin_cut_run(20, 0, "pin cut at the limit");
+      pin_cut_run(20, 19, "pin beat in the limit cycle");
+      pin_cut_run(20, 7, "pin beat before the limit");
+      pin_cut_run(3, 0, "PIN_TIMEOUT below 8");
+      pin_cut_run(0, 0, "PIN_TIMEOUT zero");
+      pin_cut_run(8, 7, "PIN_TIMEOUT 8, beat in the limit cycle");
+      // Beats that form no frame leave the count running
+      pin_cut_run(20, 19, "unframed beat in the limit cycle", 0);
+      pin_cut_run(20, 7, "unframed beat before the limit", 0);
+
+      // START clears PIN_CUT, and a run whose pins stay idle gives up nothing
+      make_frames(frames, 1, 2, 6);
+      place(frames, MEM_BASE_WORD + 63000);
+      store.defaults();
+      write(R_PIN_TIMEOUT, 8);
+      cut_cycles.delete();
+      start_run(MEM_BASE_WORD + 63000, frames.size(), 3);
+      read(R_STATUS, status);
+      check(!status[ST_PIN_CUT], $sformatf("pin cut: START left PIN_CUT in status 0x%08h", status));
+      wait_irq("pin cut idle pins");
+      expect_end(0, frames.size(), 0, "pin cut idle pins");
+      check(cut_cycles.size() == 0, "pin cut: pins given up while idle");
+      write(R_PIN_TIMEOUT, PIN_TIMEOUT_RESET);
     endtask
 
     // Output cycles lost between frames when memory keeps up
@@ -951,6 +1321,7 @@ package tb_src_pkg;
       test_abort_split_header();
       test_reset();
       test_handover();
+      test_pin_cut();
       test_frame_gap();
     endtask
   endclass

@@ -589,7 +589,9 @@ LOCKED boundary such a header drops lock as any failing candidate does
 A CUT record with CRCE clear belongs to no frame. It takes its place in the
 record order after every frame whose last beat arrived before the pulse, and
 it becomes final once the record before it is final (section 10.3). It is
-counted in none of the global counters and raises no interrupt. Every CUT
+counted in none of the global counters and raises no interrupt. The record
+of a cut frame has CRCE set and is counted and raises CRC_ERR like any
+record with CRCE. Every CUT
 record is a transport error. At its place in the record order it makes the
 open pattern unclean, so the pattern is not captured, and it makes unload
 invalid in every node (section 7.2). Compare results of a cut frame are
@@ -1689,6 +1691,11 @@ the egress records (section 10.3). It is not an error of the run, which
 goes on and ends with DONE as usual. Where the framer held no pin state at
 the pulse, STATUS.PIN_CUT is set and no record is made (section 6.7).
 
+Sync and header beats do not restart the count, so a limit below the beats
+of a sync word and header plus the header check (12 cycles on the 8-bit
+bus) can give up a tester that sends frames back to back. The reset value
+leaves ample room, and PIN_TIMEOUT should not be set below 32.
+
 16.6 Abort and errors
 ---------------------
 
@@ -1789,7 +1796,18 @@ The source takes ``CFG``, ``bank_t``, ``axi_req_t``, ``axi_rsp_t``,
    * - ``pins_framed``
      - in
      - 1
-     - The framer is inside a frame (section 16.5)
+     - A beat taken now falls inside an accepted frame (section 16.5)
+   * - ``pins_framed_late``
+     - in
+     - 3
+     - At a header's accept, the age in cycles of the newest beat already
+       taken behind the header, zero for none. The count is pulled back to
+       that age, because the header check ends four cycles after the
+       header's last beat
+   * - ``pins_held``
+     - in
+     - 1
+     - The framer holds pin state (section 6.7), from registers only
    * - ``pins_cut``
      - out
      - 1

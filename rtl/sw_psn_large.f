@@ -37,6 +37,7 @@ rtl/src/sw_axi_rd.sv
 rtl/src/sw_src_regs.sv
 rtl/src/sw_src_fetch.sv
 rtl/src/sw_src_out.sv
+rtl/src/sw_src_pins.sv
 rtl/src/sw_axi_src.sv
 rtl/bist/sw_bira_store.sv
 rtl/bist/sw_bira.sv

@@ -8,6 +8,7 @@ interface framer_if (
 
   logic                                         rst_n;
   logic                                         in_valid;
+  logic                                         pins_cut;
   logic                   [sw_build_pkg::W-1:0] in_data;
   sw_build_pkg::bank_t    [                1:0] bank;
   logic                   [                7:0] seq_window;
@@ -19,6 +20,10 @@ interface framer_if (
   logic                                         locked;
   logic                                         prov;
   logic                                         hunt_expired;
+  logic                                         idle;
+  logic                                         framed;
+  logic                   [                1:0] framed_late;
+  logic                                         pin_state;
   sw_pkg::sw_events_t                           events;
 
 endinterface

@@ -1050,4 +1050,240 @@ package tb_framer_tests_pkg;
     endfunction
   endclass
 
+  // --------------------------------------------------------------------------
+  // Inside a frame
+  // --------------------------------------------------------------------------
+
+  // Frames with idle cycles inside them, and idle gaps and beats of zero
+  // between them, which form no frame. A beat taken from the first beat after a frame's header to its
+  // last CRC beat is inside the frame, and no other beat is. framed marks
+  // such a beat in the cycle it is taken, and framed_late, at a header's
+  // accept, names the newest such beat already taken behind the header. The
+  // newest beat inside a frame known up to each cycle must then be the
+  // newest one taken, except in the cycles between a header and its accept.
+  class sc_framed extends scenario;
+    function new(string test_name, int unsigned seed);
+      super.new(test_name, seed);
+    endfunction
+
+    virtual function void build();
+      frame f;
+      for (int k = 0; k < 8; k++) begin
+        f = add(8'(k), 1'b1, 1'b1, 1'b0, (k == 3) ? 0 : 12, 30);
+        if (k % 2 == 1) s.idle(r.range(1, 6));
+        if (k % 3 == 2) repeat (r.range(1, 3 * WORD_BEATS)) s.beat('0);
+      end
+      s.idle(20);
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      bit body[];
+      bit marked[];
+      bit pending[];
+      int newest_body;
+      int newest_marked;
+      int mismatches;
+      body    = new[sb.in_at.size()];
+      marked  = new[sb.in_at.size()];
+      pending = new[sb.in_at.size()];
+      foreach (s.items[i])
+      if (i < sb.in_at.size() && sb.in_at[i] != s.items[i].valid) begin
+        sb.error($sformatf("input sample %0d does not line up with the stream", i));
+        return;
+      end
+      foreach (frames[i])
+      for (int k = frames[i].start + WINDOW_BEATS; k < frames[i].start + frames[i].length(); k++)
+      if (s.beat_item[k] < body.size()) body[s.beat_item[k]] = 1;
+      foreach (sb.framed_at[c]) begin
+        if (sb.framed_at[c] && sb.in_at[c]) marked[c] = 1;
+        if (sb.framed_late_at[c] != 0) begin
+          if (c < sb.framed_late_at[c] || !sb.in_at[c-sb.framed_late_at[c]])
+            sb.error($sformatf("framed_late %0d in cycle %0d names no beat", sb.framed_late_at[c], c));
+          else marked[c-sb.framed_late_at[c]] = 1;
+        end
+      end
+      foreach (sb.accept_cycles[i])
+      for (int c = sb.accept_cycles[i] - 3; c < sb.accept_cycles[i]; c++)
+      if (c >= 0) pending[c] = 1;
+      if (sb.accept_cycles.size() != 8)
+        sb.error($sformatf("%0d headers accepted, expected 8", sb.accept_cycles.size()));
+      newest_body   = -1;
+      newest_marked = -1;
+      mismatches    = 0;
+      foreach (body[c]) begin
+        if (body[c]) newest_body = c;
+        if (marked[c]) newest_marked = c;
+        if (!pending[c] && newest_body != newest_marked) begin
+          mismatches++;
+          if (mismatches <= 4)
+            sb.error($sformatf("cycle %0d: newest beat inside a frame %0d, marked %0d", c,
+                               newest_body, newest_marked));
+        end
+      end
+    endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Pins given up
+  // --------------------------------------------------------------------------
+
+  // The pins stop and the in-system source gives them up with pins_cut after
+  // more than eight quiet cycles, inside a LOCKED frame (LOCKED), inside a
+  // provisional frame while the second tracker is inside frame 7 (PROV),
+  // after the first beats of a sync word (SYNC), inside a header (HEADER),
+  // inside a frame being adopted (ADOPT) or between frames (NONE). Frames
+  // from the source follow once the framer has settled. PROV and ADOPT
+  // take frame 6's false sync of sc_burst_false_sync, so the false frame
+  // ends 4 + WINDOW_BEATS beats into frame 7. The LOCKED and adopted frames
+  // stop before a CRC field of zero, and the header lacks a last beat of
+  // zero, so that the fill beats alone would complete a passing frame or
+  // header.
+  typedef enum int {
+    CUT_LOCKED,
+    CUT_PROV,
+    CUT_SYNC,
+    CUT_HEADER,
+    CUT_ADOPT,
+    CUT_NONE
+  } cut_e;
+
+  class sc_cut extends scenario;
+    cut_e     kind;
+    bit [7:0] next_seq;
+
+    function new(string test_name, int unsigned seed, cut_e cut_kind);
+      super.new(test_name, seed);
+      kind = cut_kind;
+    endfunction
+
+    virtual function void build();
+      frame f;
+      case (kind)
+        CUT_LOCKED: begin
+          add_run(0, 10, 12);
+          f = make(10, 1'b0, 1'b1, 1'b0, 12);
+          f.zero_crc();
+          s.add_partial(f, f.length() - WORD_BEATS);
+          frames.push_back(f);
+          next_seq = 11;
+        end
+        CUT_PROV, CUT_ADOPT: begin
+          for (int k = 0; k < 7; k++) begin
+            f = make(8'(k), 1'b1, 1'b1, 1'b0, 20);
+            if (k == 6) f.plant(4, make_header(8'd7, 1'b0, 1'b0, 1'b0, 20));
+            s.add_frame(f, r);
+            frames.push_back(f);
+          end
+          s.burst(r, by_seq(6).start, WORD_BEATS);
+          f = make(7, 1'b1, 1'b1, 1'b0, 20);
+          f.zero_crc();
+          // Frame 7's header is checked before the false frame ends, which
+          // ends 4 + WINDOW_BEATS beats into frame 7
+          s.add_partial(f, (kind == CUT_PROV) ? WINDOW_BEATS + 2 : f.length() - WORD_BEATS);
+          frames.push_back(f);
+          next_seq = 8;
+        end
+        CUT_SYNC, CUT_HEADER: begin
+          add_run(0, 10, 12);
+          // A whole sync word on the 32-bit bus, where no part of one exists.
+          // The header lacks its last beat, which is zero, so fill beats
+          // would complete a header that passes every check.
+          f = make(10, 1'b0, 1'b0, 1'b0, 12);
+          if (f.header[31:24] != 8'h00) $fatal(1, "header's last byte is not zero");
+          if (kind == CUT_SYNC) s.add_partial(f, (WORD_BEATS > 1) ? WORD_BEATS / 2 : 1);
+          else s.add_partial(f, WINDOW_BEATS - 1);
+          next_seq = 10;
+        end
+        default: begin
+          add_run(0, 10, 12);
+          next_seq = 10;
+        end
+      endcase
+      s.idle(12);
+      s.cut();
+      s.idle(160);
+      for (int k = 0; k < 6; k++) begin
+        void'(add(next_seq + 8'(k), 1'b1, 1'b1, 1'b0, 12));
+      end
+      s.idle(10);
+    endfunction
+
+    function int cut_records(scoreboard sb);
+      int count;
+      count = 0;
+      foreach (sb.got.records[i]) count += sb.got.records[i].cut;
+      return count;
+    endfunction
+
+    function void expect_cut(scoreboard sb, int i, bit [7:0] seq, bit crc_ok);
+      if (i < 0 || i >= sb.got.records.size()) begin
+        sb.error($sformatf("no record at %0d", i));
+        return;
+      end
+      if (!sb.got.records[i].cut || sb.got.records[i].seq != seq ||
+          sb.got.records[i].crc_ok != crc_ok || sb.got.records[i].adopt)
+        sb.error($sformatf(
+                 "record %0d is %s, expected CUT with SEQ %0d and crc_ok %0b",
+                 i,
+                 record_text(
+                     sb.got.records[i]
+                 ),
+                 seq,
+                 crc_ok
+                 ));
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      int at;
+      case (kind)
+        CUT_LOCKED: begin
+          // The cut frame fails, lock holds and the next frame follows it
+          at = sb.record_index(10);
+          expect_cut(sb, at, 10, 0);
+          sb.expect_record(11, 1, 0, 0);
+          if (sb.lock_losses != 0) sb.error("lock lost at the cut");
+          sb.expect_each_once(0, 16);
+        end
+        CUT_PROV: begin
+          // A false sync with one CUT record whose missing count is zero.
+          // Nothing is adopted, the reference frame stays at frame 5, so
+          // frame 8 reports frames 6 and 7 missing.
+          at = sb.record_index(7);
+          expect_cut(sb, at, 7, 0);
+          if (at >= 0 && at < sb.got.records.size() &&
+              (sb.got.records[at].miss != 0 || sb.got.records[at].miss_unknown))
+            sb.error("cut provisional frame has a missing count");
+          foreach (sb.got.records[i])
+          if (sb.got.records[i].adopt) sb.error("ADOPT record after a cut provisional frame");
+          sb.expect_record(8, 1, 0, 2);
+          if (sb.lock_losses != 1) sb.error("lock loss count");
+          sb.expect_no_record(6);
+        end
+        CUT_ADOPT: begin
+          // One CUT record for the adoption, no ADOPT record, then a hunt
+          at = sb.record_index(7);
+          expect_cut(sb, at, 7, 1);
+          foreach (sb.got.records[i])
+          if (sb.got.records[i].adopt) sb.error("ADOPT record for a cut adoption");
+          sb.expect_record(8, 1, 0, 2);
+          if (sb.lock_losses != 1) sb.error("lock loss count");
+        end
+        CUT_SYNC, CUT_HEADER: begin
+          at = sb.record_index(9) + 1;
+          expect_cut(sb, at, 0, 1);
+          sb.expect_record(10, 1, 0, 0);
+          if (sb.lock_losses != 1) sb.error("lock loss count");
+          if (sb.header_rejects != ((kind == CUT_HEADER || WORD_BEATS == 1) ? 1 : 0))
+            sb.error($sformatf("%0d header rejects", sb.header_rejects));
+        end
+        default: begin
+          if (sb.lock_losses != 0) sb.error("lock lost");
+          sb.expect_each_once(0, 15);
+        end
+      endcase
+      if (cut_records(sb) != ((kind == CUT_NONE) ? 0 : 1))
+        sb.error($sformatf("%0d CUT records", cut_records(sb)));
+    endfunction
+  endclass
+
 endpackage

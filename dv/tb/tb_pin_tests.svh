@@ -18,6 +18,7 @@ class tb_pin_tests extends tb_test_base;
   tb_bank pin_bank;
   int broken_counts[$] = '{90, 25, 5};
   int short_counts[$] = '{50, 65, 5};
+  int lead_counts[$] = '{5, 115};
 
   function new(tb_env env);
     super.new(env);
@@ -328,7 +329,12 @@ class tb_pin_tests extends tb_test_base;
       end
     endcase
 
-    for (int p = 0; p < 3; p++) add_single(0, run_frames);
+    // A short first frame, so the run waits before the pins end after a whole pattern
+    if (place inside {PIN_CUT_STRAY, PIN_CUT_AFTER_LAST}) begin
+      add_pattern(0, lead_counts, run_frames);
+      for (int p = 0; p < 2; p++) add_single(0, run_frames);
+    end else
+      for (int p = 0; p < 3; p++) add_single(0, run_frames);
     patterns += 3;
     cut_run(start_id, run_frames, 'h9000, what);
     case (place)

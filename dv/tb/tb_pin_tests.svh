@@ -384,6 +384,7 @@ class tb_pin_tests extends tb_test_base;
     bit [31:0] status;
     int stop;
     int noise;
+    int read_before;
     longint begun;
     string what = "pin_cut_abort";
     pin_setup();
@@ -396,7 +397,8 @@ class tb_pin_tests extends tb_test_base;
     noise = broken[1].beats.size() - stop - 20;
     for (int b = 0; b < noise; b++)
       add_late_beat(beat_t'({rng.next(), rng.next()}), (b == 0) ? 100 + 5 : 0, -1, b);
-    for (int p = 0; p < 3; p++) add_single(0, run_frames);
+    add_pattern(0, lead_counts, run_frames);
+    for (int p = 0; p < 2; p++) add_single(0, run_frames);
     source.place(run_frames, 'hD000, rng);
     source.configure(source.slots[0].start, run_frames.size());
     env.send();
@@ -404,8 +406,12 @@ class tb_pin_tests extends tb_test_base;
     begun = env.cycle;
     while (!env.driver.first_cycle.exists(broken[0].id) && env.cycle - begun < 100000)
       @(negedge env.vif.clk);
+    read_before = source.beats;
     source.start();
-    env.wait_cycles(60);
+    begun = env.cycle;
+    while (source.beats - read_before < source.slots[0].words && env.cycle - begun < 2000)
+      @(negedge env.vif.clk);
+    env.wait_cycles(16);
     if (!env.driver.busy() || !env.model.in_frame())
       log.error({what, ": the pins left the frame before the wait was armed"});
     env.model.pin_waiting = 1;

@@ -861,8 +861,10 @@ Each test but ``pin_model`` also checks the following:
 In the table, the broken pattern has frames of 90, 25 and 5 packets (90, 5
 and 25 in ``pin_cut_prov``), and a captured pattern of 120 packets comes
 ahead of it. The source's run starts with the frame that follows the last
-whole pin frame and adds three whole patterns. PIN_TIMEOUT is 100 unless
-the table gives another value.
+whole pin frame and adds three whole patterns, the first of them in frames
+of 5 and 115 packets in ``pin_cut_stray``, ``pin_cut_after_last`` and
+``pin_cut_abort``, so that the run waits before the pins end. PIN_TIMEOUT is
+100 unless the table gives another value.
 
 .. list-table::
    :header-rows: 1

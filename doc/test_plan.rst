@@ -130,6 +130,8 @@ The table lists the base class and the groups.
      - Races at the register port and framer corners
    * - ``tb_held_tests``
      - Frames held during a provisional frame
+   * - ``tb_pin_tests``
+     - Pins given up by the in-system source, and the model's give-up alone
 
 A new group takes one class file, one include line in ``sw_tb_pkg`` and one
 entry with its test names in the registry. Each run builds exactly one group
@@ -236,6 +238,15 @@ Interface Specification.
      - ``src``
      - ``c_src_refetch``, ``c_src_hold``, ``c_src_check_limit``,
        ``c_src_resp_limit``, ``c_src_refused``, ``c_src_abort``
+   * - Pins given up by the in-system source (6.7, 16.5, 16.9)
+     - ``pin_model``, ``pin_cut_locked``, ``pin_cut_prov``,
+       ``pin_cut_adopt``, ``pin_cut_sync``, ``pin_cut_header``,
+       ``pin_cut_stray``, ``pin_cut_noise``, ``pin_cut_after_last``,
+       ``pin_cut_abort``,
+       ``pin_cut_max``, ``pin_cut_short``, ``pin_limit_beat``,
+       ``pin_timeout_regs`` (section 2.5)
+     - None
+     - None (section 3)
    * - Redundancy analysis (17)
      - ``mem_smoke``, ``mem_march``, ``mem_corners``, ``mem_campaign``
      - ``bira``, ``bira_late``, ``bist``
@@ -812,6 +823,162 @@ The records are the same whether the rule is applied at the boundary or not.
 again without delay, and that the held frame is dropped, but it cannot tell
 whether the design applies the rule there.
 
+2.5 Pins Given Up
+-----------------
+
+A run of the in-system source that waits for the pins gives them up after
+max(PIN_TIMEOUT, 8) cycles without a pin beat inside a frame, and the
+framer completes or breaks what it holds with fill beats of value zero
+(Interface Specification, sections 6.7 and 16.5). The reference model
+counts the wait at the pins, restarting only at beats that it takes while a
+tracker is inside a frame. From the give-up it drops pin beats, feeds the
+fill beats and makes the CUT record. The test arms the count once the run's
+first frame has been read from memory and while a pin frame is still
+arriving, because the source waits only from then on, and the count is
+zero inside a frame. The run's frames reach the model after the fill
+beats.
+
+Each test runs on both builds with seed 1 and a cycle watchdog of 300,000.
+The scoreboard checks every egress frame, the cut frame included, and every
+record bit by bit against the model. Node 1 compares, with faults in its
+core, so that its fail flags show whether unload is valid after the cut.
+Each test but ``pin_model`` also checks the following:
+
+* ACTIVE, polled in the source's STATUS, is low in every read that ends
+  before the give-up and rises within F + 12 cycles after it, where F is
+  the number of fill beats. A read samples STATUS between its request and
+  its answer, so the check allows the two to three cycles of a read.
+* Exactly one record carries CUT, with CRCE and RSEQ as given below, or
+  none where the framer held no pin state.
+* The LAST frame of the broken pattern, sent by the source, reports CAP 2
+  (there is no broken pattern in ``pin_cut_stray`` and ``pin_cut_noise``),
+  and the number of captures is that of the whole patterns.
+* The run ends with DONE and PIN_CUT, and no frame is adopted.
+* The model's framer held, at the give-up, the state that the stimulus aims
+  at (a locked or provisional frame, a provisional frame with the second
+  tracker inside a frame, a frame being adopted, or a sync word or header).
+
+In the table, the broken pattern has frames of 90, 25 and 5 packets (90, 5
+and 25 in ``pin_cut_prov``), and a captured pattern of 120 packets comes
+ahead of it. The source's run starts with the frame that follows the last
+whole pin frame and adds three whole patterns, the first of them in frames
+of 5 and 115 packets in ``pin_cut_stray``, ``pin_cut_after_last`` and
+``pin_cut_abort``, so that the run waits before the pins end. PIN_TIMEOUT is
+100 unless the table gives another value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ``pin_model``
+     - The reference model alone. The wait count with PIN_TIMEOUT 3 and
+       65,535, a beat in the limit cycle, and give-ups inside a locked frame,
+       after a header, inside or after a sync word, inside a provisional
+       frame whose second tracker is inside a false frame, inside a frame
+       being adopted, after a stray sync byte and between frames
+     - The number of fill beats, the records and their CUT, CRCE and MISS
+       bits, LOCKED or HUNT after the fill, the reference frame kept after a
+       cut provisional frame, unload invalid in every node, and nothing
+       reported for a give-up between frames
+   * - ``pin_cut_locked``
+     - PIN_TIMEOUT at its reset value. The pins stop halfway through the
+       payload of the second frame.
+     - PIN_TIMEOUT reads 1,024. CUT and CRCE with the cut frame's SEQ. The
+       cut frame leaves the egress at full length.
+   * - ``pin_cut_prov``
+     - The broken pattern comes first, so its first frame is provisional,
+       and that frame's FIRST flag is cleared. A sync word and header
+       planted in its fifth payload beat start a false frame of 90 packets,
+       which the second tracker is inside at the cut. The pins stop two
+       thirds into the payload.
+     - CUT and CRCE with the provisional frame's SEQ and MISS 0, nothing
+       adopted, and the next frame taken from HUNT with PROV and MISS 15,
+       because no reference frame exists
+   * - ``pin_cut_adopt``
+     - The sync word of the first frame is hit, and a header planted in its
+       payload starts a false frame that ends ten beats after the second
+       frame's header, so the second frame is adopted. The pins stop 30
+       beats into the second frame.
+     - CUT with CRCE clear and the adopted frame's SEQ, no ADOPT record, and
+       the third frame taken from HUNT with MISS 2
+   * - ``pin_cut_sync``
+     - The pins stop after the first half of the second frame's sync word
+       (after the whole sync word on the 32-bit bus). The source sends that
+       frame again whole.
+     - CUT with CRCE clear and RSEQ 0. The frame sent again is taken from
+       HUNT without a missing count, and the pattern is still not captured.
+   * - ``pin_cut_header``
+     - The pins stop after the second frame's header
+     - CUT and CRCE with that frame's SEQ, and its egress frame carries zeros
+       in every payload bit that no node owns
+   * - ``pin_cut_noise``
+     - After the first frame of the broken pattern, the pins send random
+       beats that form no frame, 300 more than PIN_TIMEOUT
+     - The pins are given up while the beats go on. No CUT record where the
+       framer holds no pin state, so the broken pattern is captured, being
+       continued by the source. Where the noise ends in part of a sync word
+       the test expects the CUT record of a sync cut instead.
+   * - ``pin_cut_stray``
+     - The broken pattern is sent whole, followed by one beat that holds the
+       first byte of the sync word (the whole sync word on the 32-bit bus)
+     - CUT with CRCE clear and RSEQ 0, and every pattern captured
+   * - ``pin_cut_after_last``
+     - As ``pin_cut_stray`` with PIN_TIMEOUT 16, node 0 lowering
+       ``capture_ack`` after T_TO and the other cores acknowledging at A_MAX,
+       so that the pins are given up inside the LAST frame's capture window
+     - The give-up comes 16 cycles after the LAST frame's CRC beat, and the
+       CUT record directly follows that frame's record. The pattern that the
+       LAST frame ends is captured, and unload is invalid for the next one.
+   * - ``pin_cut_abort``
+     - The pins stop three payload beats into the second frame. CTRL.ABORT
+       is written as soon as the model gives the pins up, and random pin
+       beats arrive from six cycles after the give-up until 15 cycles before
+       the fill ends. The third frame of the broken pattern and three
+       patterns follow on the pins once the fill is over.
+     - STATUS reads ABORTED and PIN_CUT, FRAMES_SENT 0. The cut frame's
+       egress holds fill beats only, so no pin beat met the fill, and the
+       pins are seen again after it.
+   * - ``pin_cut_max``
+     - As ``pin_cut_locked`` with PIN_TIMEOUT 65,535
+     - As ``pin_cut_locked``. ACTIVE, BUSY and PIN_CUT are read every 100
+       cycles of the wait.
+   * - ``pin_cut_short``
+     - PIN_TIMEOUT 3 and a broken pattern of 50, 65 and 5 packets. The run
+       starts inside the second frame, which the pins leave three quarters
+       into its payload. After six idle cycles one more beat of the frame
+       follows.
+     - The late beat is taken, because the limit is 8, so the egress frame
+       holds it rather than a fill beat
+   * - ``pin_limit_beat``
+     - PIN_TIMEOUT 60. Twice, the pins stop inside the second frame and
+       send one more beat, 60 cycles after the last beat the first time and
+       61 cycles after it the second time.
+     - The first time the beat is taken and the give-up comes 60 cycles
+       after it. The second time the beat is dropped and a fill beat takes
+       its place.
+   * - ``pin_timeout_regs``
+     - PIN_TIMEOUT 40, a give-up inside a frame, then a second run of eight
+       patterns with a write of PIN_TIMEOUT while BUSY
+     - PIN_TIMEOUT reads 1,024 after reset and keeps bits 15:0 of a write.
+       STATUS reads DONE and PIN_CUT after the first run, and START clears
+       PIN_CUT. The write while BUSY gets PSLVERR and leaves the value, which
+       can be written after the run.
+
+The reference model hunts from the beat after a cut provisional frame and
+keeps the reference frame, as after a false sync, and the frame's egress
+frame carries PROV. It opens and closes patterns for a provisional frame at
+its start, as for any provisional frame, so ``pin_cut_prov`` clears the cut
+frame's FIRST flag rather than depend on that reading. The model counts the
+beat that completes a header as outside the frame, and a frame whose header
+ends in the cycle of the give-up as cut. A header completed
+by fill beats fails its check whatever its bits, so a fill of a sync word
+begun in LOCKED costs lock once (LOCK_LOSS), and on the 32-bit bus the whole
+sync word with a fill header also counts in HDR_REJECT. A CUT record without
+a frame counts in no global counter and raises no interrupt.
+
 3 Cover Points
 ==============
 
@@ -932,6 +1099,14 @@ table lists the points.
      - The power-up load of the repair image ends (``repair_done`` rises)
    * - ``c_bist_run_done``
      - A BIST group ends a run
+
+The three cases of the pin give-up that the test plan names for cover
+points (a cut inside a delivered frame, a cut with only part of a sync word
+held, and a pin beat in the cycle in which the wait count reaches its
+limit) have no point. They need the source's ``pins_cut`` pulse, its wait
+count or the framer's state at the pulse. New points may use only the ports
+of ``sw_psn``, where none of them is seen. The tests of
+section 2.5 reach each case and check its outcome at the egress instead.
 
 4 Coverage Measurement
 ======================

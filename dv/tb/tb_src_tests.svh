@@ -49,6 +49,7 @@ class tb_src_tests extends tb_test_base;
     env.apb.check(SRC_REFETCHES, 0, {what, ": REFETCHES"});
     env.apb.check(SRC_CHECK_ERRORS, 0, {what, ": CHECK_ERRORS"});
     env.apb.check(SRC_RESP_ERRORS, 0, {what, ": RESP_ERRORS"});
+    env.apb.check(SRC_PIN_TIMEOUT, PIN_TIMEOUT_RESET, {what, ": PIN_TIMEOUT"});
   endtask
 
   task automatic check_access_rules();

@@ -16,9 +16,6 @@ BRANCH_GOAL = 90.0
 # Reason of a large-build run left out because the small build runs its test
 SMALL_TWIN = "Runs in Verilator on the small build with the same seed"
 
-# Reason of a small-build run that adds no point to the runs kept
-REDUNDANT = "Adds no point beyond the runs kept"
-
 # ----------------------------------------------------------------------------
 # Inputs
 # ----------------------------------------------------------------------------
@@ -256,8 +253,7 @@ def main():
         if build != "large" or SMALL_TWIN not in reason:
             continue
         twin = (name, "small", seed)
-        twin_redundant = twin in not_run and REDUNDANT in not_run[twin]
-        if twin not in listed or (twin in not_run and not twin_redundant) or twin in known:
+        if twin not in listed or twin in not_run or twin in known:
             failures.append(f"run {name} large {seed} is left out for a small-build run "
                             "that does not run in Verilator or is a known failure")
     print(f"{skipped} runs not run in Verilator, each shown above with its reason")

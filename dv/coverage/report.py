@@ -313,7 +313,13 @@ def main():
     for item in args.group_data:
         name, _, path = item.partition("=")
         if not Path(path).exists():
-            failures.append(f"no coverage data for the {name} runs")
+            group_runs = [(run["name"], run["build"] if run["kind"] == "top" else "unit", run["seed"])
+                          for run in read_runs(args.runs)
+                          if (run["build"] if run["kind"] == "top" else "unit") == name]
+            if group_runs and all(entry in not_run for entry in group_runs):
+                print(f"{name:<10} every run of the group is listed as not run")
+            else:
+                failures.append(f"no coverage data for the {name} runs")
             continue
         hit = {place for place, count in read_points(path)[0].items() if count > 0 and place in counted}
         row = []

@@ -1115,8 +1115,8 @@ section 2.5 reach each case and check its outcome at the egress instead.
 ----------
 
 The simulator counts no coverage, so ``make coverage`` builds the top-level
-testbench of both builds and every unit testbench in Verilator with
-``--coverage-line`` and ``--coverage-user`` and runs them. Each bench gets
+testbench of both builds in Verilator with ``--coverage-line`` and
+``--coverage-user`` and runs them. Each bench gets
 its own model folder under ``$(BUILD)/coverage/model``, and ``sw_psn_cover``
 is bound into both top-level models. Every top-level test of
 ``dv/tests.list`` runs on the build that the list names, and every unit run
@@ -1126,19 +1126,29 @@ its reason, and every one of them still runs in ``make test``. Every variable
 without an initial value starts random, drawn from the run's seed
 (``-x-initial unique`` and ``+verilator+rand+reset+2``).
 
-``dv/coverage/not_run`` leaves out two groups of runs. The first is the four
+``dv/coverage/not_run`` leaves out three groups of runs. The first is the four
 TCK-paced runs of the large build named in section 7. The second is the
 large-build run of every test that also runs on the small build with the same
 seed. Line and branch points are counted per source line and cover points per
 name, so such a run adds a point only where the large build reaches a line
-that the small build's runs and the unit runs miss. The large model runs the
+that the small build's runs miss. The large model runs the
 tests that the small build lacks (``efficiency`` and
 ``record_queue_overflow``) and ``resp_record_queue_full``, whose small-build
 run is a known failure and writes no coverage data. A test added to both
 builds runs in both models until its large-build run is listed. The report
 fails when a large-build run is left out for a small-build run that is not
-listed, is itself left out or is a known failure. The 90% goals and the cover
-points are checked on the runs that remain, as described below.
+listed, is itself left out or is a known failure.
+
+The third is every unit testbench run. In a full ``make coverage`` of commit
+0426245, which ran them all, the small build's top-level runs alone reached
+97.0% of lines and 96.9% of branches, all runs together 98.9% and 98.7%, and
+every cover point of section 3 lies in the top-level cover module. The unit
+benches therefore add no cover point and are not needed for the goals, and
+their 25 Verilator models, about 1,700 s of CPU time, are not built. They
+still run in ``make test``.
+
+The 90% goals and the cover points are checked on the runs that remain, as
+described below.
 
 The large model is built with options of its own
 (``COVER_MODEL_FLAGS_large`` in the Makefile). By default Verilator flattens
@@ -1161,8 +1171,8 @@ the mailboxes, and Verilator failed on the nodes' structure parameters.
 The coverage data of all runs is merged with ``verilator_coverage``. A point
 is identified by its file, line, column and kind, so the points of one source
 line in the two builds are one point. The report also merges the top-level
-runs of each build and the unit runs apart, and gives their figures against
-the same points, to show what each adds.
+runs of each build apart, and gives their figures against the same points,
+to show what each adds.
 
 Verilator places a line point on every block of statements, every case item
 and every ``else if`` arm, and a branch point on each arm of every ``if`` (an

@@ -134,8 +134,9 @@ estimates every wire from the area of the whole top, as synthesis does for
 all its reports. The second counts the load of the pins alone. "Before" is
 the design before the response path change (four-packet node window, unload
 in the command stream, egress output queue) and the timing changes of
-section 5. "Release" is the design as it stands, with both. The table gives
-the totals.
+section 5. "Release" is release 1.0, with both and with the pin wait bound,
+the torn-header load rule and the module splits, measured on the release
+commit. The table gives the totals.
 
 .. list-table::
    :header-rows: 1
@@ -147,34 +148,34 @@ the totals.
      - Small, release
    * - Cells
      - 3,346,937
-     - 2,418,820
+     - 2,421,112
      - 303,664
-     - 263,695
+     - 247,745
    * - Flops
      - 574,751
-     - 428,999
+     - 429,097
      - 54,101
-     - 50,692
+     - 46,790
    * - SRAM macros
      - 6
-     - 16
+     - 18
      - 4
-     - 14
+     - 18
    * - Area (um2, cells and macros)
      - 54,557,362
-     - 40,852,620
+     - 40,899,748
      - 5,414,460
-     - 5,451,874
+     - 5,365,609
    * - Worst setup slack, ``clk``
      - -2.394 ns
-     - 0.184 ns
+     - 0.107 ns
      - -2.053 ns
-     - 0.437 ns
+     - 0.212 ns
    * - Worst setup slack, ``clk``, no wires
      - not measured
-     - 4.688 ns
-     - not measured
      - 4.690 ns
+     - not measured
+     - 4.691 ns
    * - Worst setup slack, ``tck``
      - 9.751 ns
      - 9.751 ns
@@ -196,44 +197,44 @@ instances.
      - Large
      - Small
    * - ``sw_node`` (48 and 6 nodes)
-     - 2,074,831
-     - 143,723
+     - 2,075,978
+     - 144,131
    * - ``sw_shift_seq``
-     - 45,393
-     - 45,898
+     - 45,749
+     - 28,591
    * - ``sw_bist_group`` (8 and 2 groups, with BIRA)
-     - 98,712
-     - 18,825
+     - 98,658
+     - 18,757
    * - ``sw_repair_chain`` (8 and 2 chains)
-     - 41,807
-     - 5,325
+     - 41,969
+     - 5,300
    * - ``sw_egress``
-     - 38,852
-     - 12,920
+     - 38,913
+     - 12,972
    * - ``sw_tap_cfg``
-     - 26,365
-     - 5,031
+     - 26,372
+     - 5,367
    * - ``sw_slot_sched``
-     - 23,365
-     - 3,645
+     - 23,298
+     - 3,611
    * - ``sw_fuse_ctrl``
-     - 20,325
-     - 9,232
+     - 20,533
+     - 9,313
    * - ``sw_axi_src``
-     - 6,812
-     - 6,744
+     - 6,927
+     - 6,764
    * - ``sw_framer``
-     - 6,439
-     - 5,187
+     - 6,703
+     - 5,570
    * - ``sw_regs``
-     - 3,316
-     - 3,197
+     - 3,293
+     - 3,212
    * - Trees (fan-out and merge)
      - 15,801
      - 1,318
    * - Top-level glue and reset synchronizers
-     - 16,802
-     - 2,650
+     - 16,918
+     - 2,839
 
 The node fell from 63,919 to 42,598 cells in the large build (33 %) and from
 36,778 to 23,534 in the small build (36 %) with the response path change.
@@ -349,10 +350,16 @@ worst ``clk`` slack after each step of RTL changes.
      - 0.976 ns (small), -2.496 ns (large)
      - Large: 28 endpoints of one node's unload lookup, behind a chain of 13
        inverters that synthesis built for the unload's bank bit
-   * - Release: node unload lookup resolved for both banks side by side
+   * - Node unload lookup resolved for both banks side by side
      - 0.437 ns (small), 0.184 ns (large)
      - Small: slot scheduler map registers. Large: sequencer beat queue
        count (``rd_psn`` into ``count``)
+   * - Release 1.0: pin wait bound, torn-header load rule, framer, source
+       and node split into modules
+     - 0.212 ns (small), 0.107 ns (large)
+     - Small: framer header (``u_candidate/s3_header_q``) into the delay
+       line. Large: source next frame address (``fetch_addr`` into
+       ``u_fetch/next_frame_addr``)
 
 Each figure was measured by ``make synth-small`` or ``make synth-large`` on
 the RTL of that step, except the third, which came from the same script with
@@ -361,23 +368,23 @@ made side by side and measured apart, so the rows between them do not
 contain each other's changes. The release meets the setup target on both
 clocks of both builds, and no endpoint fails.
 
-The table lists the closest endpoints of the release in the large build.
+The table lists the closest endpoints of release 1.0 in the large build.
 
 .. list-table::
    :header-rows: 1
 
    * - Endpoint
      - Slack
-   * - ``u_shift_seq/u_beat_queue/count``
-     - 0.184 ns
-   * - ``u_axi_src/next_frame_addr``
-     - 0.327 ns
-   * - ``u_shift_seq/u_issue/beat_rd``
-     - 0.399 ns
-   * - ``u_shift_seq/u_unload_queue/count``
-     - 0.436 ns
-   * - ``u_slot_sched/reg_map``
-     - 0.473 ns
+   * - ``u_axi_src/u_fetch/next_frame_addr[29]``
+     - 0.107 ns
+   * - ``u_axi_src/u_fetch/next_frame_addr[28]``
+     - 0.240 ns
+   * - ``u_framer/u_line/line_q[7][38]``
+     - 0.380 ns
+   * - ``u_axi_src/u_fetch/next_frame_addr[27]``
+     - 0.389 ns
+   * - ``u_framer/u_line/line_q[7][35]``
+     - 0.429 ns
 
 The sequencer's run expansion stepped the phase twice per cycle through a
 compare and a subtraction. It now forms phase + W and phase + 2W, each less

@@ -169,6 +169,7 @@ module tb_framer;
     sc_bad_header           bad;
     sc_multi_bit            multi;
     sc_reset_mid_frame      mid_reset;
+    sc_quiet_after_reset    quiet_reset;
     sc_random               random;
     sc_cut                  cut;
     sc_framed               framed;
@@ -263,6 +264,8 @@ module tb_framer;
     run(multi);
     mid_reset = new("reset_mid_frame", seed + 16);
     run(mid_reset);
+    quiet_reset = new("no_beat_after_reset", seed + 57, 24);
+    run(quiet_reset);
     for (int k = 0; k < 3; k++) begin
       random = new($sformatf("random_%0d", k), seed * 1000 + 17 + k, 200);
       run(random);

@@ -1138,6 +1138,8 @@ package tb_framer_pkg;
     bit          framed_at        [$];
     int          framed_late_at   [$];
     bit          in_at            [$];
+    logic        idle_at          [$];
+    logic        pin_state_at     [$];
     int          accept_cycles    [$];
 
     function new(string test_name);
@@ -1189,7 +1191,8 @@ package tb_framer_pkg;
     // One cycle of the DUT outputs
     function void sample (fstream_t out, logic accept_valid, logic accept_bank, logic [1:0] in_use,
                           logic locked, logic hunt_expired, sw_events_t events, logic framed,
-                          logic [1:0] framed_late, logic in_valid);
+                          logic [1:0] framed_late, logic in_valid, logic idle,
+                          logic pin_state);
       fevent_t e;
       cycle++;
       if ($isunknown({out.beat, out.desc_valid, out.vrd_valid, accept_valid, in_use, locked, framed}))
@@ -1197,6 +1200,8 @@ package tb_framer_pkg;
       framed_at.push_back(framed);
       framed_late_at.push_back(framed_late);
       in_at.push_back(in_valid);
+      idle_at.push_back(idle);
+      pin_state_at.push_back(pin_state);
       if (accept_valid) begin
         accepts_got.push_back(accept_bank);
         accept_cycles.push_back(framed_at.size() - 1);
@@ -1433,7 +1438,8 @@ package tb_framer_pkg;
             reset_errors++;
         end else if (sb != null) begin
           sb.sample(vif.out, vif.accept_valid, vif.accept_bank, vif.in_use, vif.locked,
-                    vif.hunt_expired, vif.events, vif.framed, vif.framed_late, vif.in_valid);
+                    vif.hunt_expired, vif.events, vif.framed, vif.framed_late, vif.in_valid,
+                    vif.idle, vif.pin_state);
         end
       end
     endtask

@@ -936,6 +936,60 @@ package tb_framer_tests_pkg;
   endclass
 
   // --------------------------------------------------------------------------
+  // No beat after reset
+  // --------------------------------------------------------------------------
+
+  // A framer that has taken no beat since reset holds no frame and no sync
+  // word, so idle is high and pin_state low in every cycle from the release,
+  // the first one included. Three frames follow the quiet cycles.
+  class sc_quiet_after_reset extends scenario;
+    int quiet_cycles;
+
+    function new(string test_name, int unsigned seed, int quiet);
+      super.new(test_name, seed);
+      quiet_cycles = quiet;
+    endfunction
+
+    virtual function void build();
+      s.idle(quiet_cycles);
+      for (int k = 0; k < 3; k++) void'(add(8'(k + 40), 1'b1, 1'b1, 1'b0, 6));
+      s.idle(10);
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      int quiet;
+      int mismatches;
+
+      // Beat-free cycles from the release
+      quiet = 0;
+      while (quiet < sb.in_at.size() && !sb.in_at[quiet]) quiet++;
+      if (quiet != quiet_cycles)
+        sb.error($sformatf("%0d cycles without a beat after reset, expected %0d", quiet,
+                           quiet_cycles));
+
+      mismatches = 0;
+      for (int c = 0; c < quiet; c++) begin
+        if (sb.idle_at[c] !== 1'b1 || sb.pin_state_at[c] !== 1'b0) begin
+          mismatches++;
+          if (mismatches <= 4)
+            sb.error($sformatf("cycle %0d after reset, no beat taken: idle %b, pin_state %b", c,
+                               sb.idle_at[c], sb.pin_state_at[c]));
+        end
+      end
+      if (mismatches > 4) sb.error($sformatf("%0d quiet cycles in all are wrong", mismatches));
+
+      // Frames after the quiet cycles
+      if (sb.got.records.size() != 3)
+        sb.error($sformatf("%0d records, expected 3", sb.got.records.size()));
+      foreach (sb.got.records[i])
+      if (!sb.got.records[i].crc_ok) sb.error($sformatf("SEQ %0d failed its CRC",
+                                                         sb.got.records[i].seq));
+      sb.expect_each_once(40, 42);
+      if (sb.lock_losses != 0) sb.error("lock lost");
+    endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
   // Constrained random
   // --------------------------------------------------------------------------
 

@@ -48,4 +48,4 @@ gold-nomatch p_header_reject
 
 [strategy sat]
 use sat
-depth 6
+depth 12

@@ -6,4 +6,8 @@ export DESIGN_NAME     = sw_psn
 export DESIGN_NICKNAME = small
 RTL_LIST               = rtl/sw_psn_small.f
 
+# The 18 SRAM macros leave the default utilization too congested for the
+# detailed router, which held about 20 spacing violations after 80 minutes.
+export CORE_UTILIZATION = 32
+
 include $(dir $(lastword $(MAKEFILE_LIST)))common.mk

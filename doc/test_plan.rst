@@ -1234,12 +1234,11 @@ exclusion cannot drift onto other code. The table gives the exclusions.
 5.1 Figures
 -----------
 
-The figures below come from ``make coverage`` on both builds, in which every
-run passed, was a listed known failure or was one of the four TCK-paced runs
-then listed in ``dv/coverage/not_run``. They were measured before the
-large-build runs of tests that also run on the small build were left out,
-and have not been measured since. The table gives the merged line and branch
-coverage per folder of ``rtl/`` after the exclusions.
+The figures below come from ``make coverage`` in one run of ``.ci/run`` on
+the release (commit 903f7b7), in which every run passed or was a listed
+known failure, and the runs of ``dv/coverage/not_run`` were left out. The
+table gives the merged line and branch coverage per folder of ``rtl/`` after
+the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -1252,69 +1251,68 @@ coverage per folder of ``rtl/`` after the exclusions.
    * - ``bist``
      - 97.0%
      - 161 / 166
-     - 96.9%
-     - 248 / 256
+     - 94.9%
+     - 243 / 256
    * - ``common``
      - 100.0%
-     - 36 / 36
+     - 30 / 30
      - 100.0%
-     - 60 / 60
+     - 54 / 54
    * - ``egress``
      - 100.0%
      - 25 / 25
      - 100.0%
      - 44 / 44
    * - ``framer``
-     - 100.0%
-     - 72 / 72
-     - 98.7%
-     - 150 / 152
+     - 98.9%
+     - 89 / 90
+     - 99.4%
+     - 177 / 178
    * - ``fuse``
-     - 96.8%
-     - 91 / 94
-     - 99.1%
-     - 228 / 230
+     - 91.5%
+     - 86 / 94
+     - 96.5%
+     - 222 / 230
    * - ``node``
      - 100.0%
      - 88 / 88
-     - 97.4%
-     - 113 / 116
+     - 96.6%
+     - 112 / 116
    * - ``regs``
      - 100.0%
      - 35 / 35
      - 100.0%
      - 30 / 30
    * - ``sched``
-     - 100.0%
-     - 102 / 102
-     - 99.6%
-     - 247 / 248
+     - 99.0%
+     - 101 / 102
+     - 99.2%
+     - 250 / 252
    * - ``src``
-     - 100.0%
-     - 83 / 83
-     - 99.3%
-     - 149 / 150
+     - 98.9%
+     - 91 / 92
+     - 99.4%
+     - 161 / 162
    * - ``tap``
      - 100.0%
      - 53 / 53
-     - 100.0%
-     - 90 / 90
+     - 95.6%
+     - 86 / 90
    * - ``top``
      - 100.0%
      - 2 / 2
      - 100.0%
      - 4 / 4
    * - Overall
-     - 98.9%
-     - 748 / 756
-     - 98.8%
-     - 1,363 / 1,380
+     - 97.9%
+     - 761 / 777
+     - 97.7%
+     - 1,383 / 1,416
 
 Line and branch coverage each meet the 90% goal overall and in every unit.
 The table below gives the same points as reached by the top-level runs of
-each build alone and by the unit runs alone. The large build's runs reach
-two branches of ``sw_fuse_load`` (``fuse_header_noise``) that no other run
-reaches.
+each build alone. The large build's three runs add one line and one branch
+to the small build's runs.
 
 .. list-table::
    :header-rows: 1
@@ -1325,20 +1323,15 @@ reaches.
      - Branch
      - Branch points
    * - Small build, top level
-     - 96.7%
-     - 731 / 756
-     - 96.7%
-     - 1,334 / 1,380
-   * - Large build, top level
-     - 96.3%
-     - 728 / 756
-     - 96.2%
-     - 1,328 / 1,380
-   * - Unit testbenches
-     - 96.7%
-     - 731 / 756
-     - 97.5%
-     - 1,346 / 1,380
+     - 97.8%
+     - 760 / 777
+     - 97.6%
+     - 1,382 / 1,416
+   * - Large build, top level (three runs)
+     - 70.0%
+     - 544 / 777
+     - 65.0%
+     - 920 / 1,416
 
 5.2 Cover Points
 ----------------
@@ -1388,9 +1381,8 @@ the 128-beat FIFO.
 --------
 
 The table gives the wall time of the coverage models and runs, as recorded
-by the rules of ``make coverage`` in one run of ``.ci/run`` on eight cores
-that layout runs shared. The large-build model was built with its C++ in 16
-groups. CPU time and memory were not recorded in that run.
+by the rules of ``make coverage`` in the run of ``.ci/run`` of section 5.1,
+on eight cores that a layout run shared. The whole target took 448 s there.
 
 .. list-table::
    :header-rows: 1
@@ -1398,19 +1390,18 @@ groups. CPU time and memory were not recorded in that run.
    * - Step
      - Wall time
    * - Small-build model
-     - 238 s
-   * - Large-build model
-     - 582 s
-   * - Small-build test list, 94 runs
-     - 678 s summed
-   * - Large-build test list, 92 runs
-     - 3,448 s summed
+     - 147 s
+   * - Large-build model, at -O0
+     - 173 s
+   * - Small-build test list, 111 runs
+     - 514 s summed
+   * - Large-build runs, three
+     - 159 s summed
 
-The four TCK-paced large-build runs of ``dv/coverage/not_run`` took 1,010 s
-of CPU time (1,291 s summed wall time) in an earlier measurement, and the
-longest of them, ``tap_readback``, took 481 s of its 600 s time-out. The
-table was measured with 92 large-build runs, of which three still run in the
-large model.
+The unit bench models and the large-build twins of small-build tests are
+not built or run (section 4.1). In an earlier run that built every unit
+bench model, those models took an estimated 1,700 s of CPU time (the
+target's CPU time less that of the top-level models and runs).
 
 6 Gate-Level Simulation and Equivalence
 =======================================

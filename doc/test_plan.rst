@@ -1144,7 +1144,7 @@ The third is every unit testbench run. In a full ``make coverage`` of commit
 97.0% of lines and 96.9% of branches, all runs together 98.9% and 98.7%, and
 every cover point of section 3 lies in the top-level cover module. The unit
 benches therefore add no cover point and are not needed for the goals, and
-their 25 Verilator models, about 1,700 s of CPU time, are not built. They
+their 25 Verilator models, an estimated 1,700 s of CPU time, are not built. They
 still run in ``make test``.
 
 The 90% goals and the cover points are checked on the runs that remain, as

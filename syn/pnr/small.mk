@@ -11,3 +11,7 @@ RTL_LIST               = rtl/sw_psn_small.f
 export CORE_UTILIZATION = 32
 
 include $(dir $(lastword $(MAKEFILE_LIST)))common.mk
+
+# Hold is repaired with more margin here, because at 0.2 ns the routed small
+# build kept -0.031 ns of hold slack at the slow corner.
+export HOLD_SLACK_MARGIN = 0.3

@@ -541,21 +541,14 @@ check prints one row per run and ends with the count of runs that pass.
 6.4 Results
 -----------
 
-The figures come from ``make pnr`` on the release. Slack is in ns after
-extraction of the routed wires, area counts cells and macros without fill,
-and time is the wall-clock time of synthesis and layout of the run on four
-cores of a shared machine. Every run has 0 unrouted nets, 0 router DRC
-violations, both supply nets joined and a routed netlist proved equal to its
-RTL, and the gate-level tests pass on the small build's synthesized netlist.
-The runs ``small``, ``node``, ``framer``, ``shift_seq`` and ``egress``
-were repeated on the release's RTL with ``make pnr PNR_RUNS="framer egress
-shift_seq node small"``, 5 of 5 passing, while other jobs shared the
-machine. The other seven runs come from the RTL before the held-frame,
-shared queue and node lookup changes, which reach those units only in
-simulation-only code. In that earlier run the machine's disk filled during
-the first ``small`` run, so that run was repeated alone and the check was
-run over all twelve run folders, with 12 of 12 passing. The table gives the
-figures of each run.
+The figures come from ``make pnr`` on the design, constraints and layout
+settings of release 1.0. Slack is in ns after extraction of the routed wires,
+area counts cells and macros without fill, and time is the wall-clock time of
+synthesis and layout of the run on three or four cores of a shared machine.
+The eleven large-build unit runs were made with ``make pnr`` and three
+cores, and each has 0 unrouted nets, 0 router DRC violations, both supply
+nets joined and a routed netlist proved equal to its RTL (11 of 11 pass in
+the run check). 650EXT The table gives the figures of each run.
 
 .. list-table::
    :header-rows: 1
@@ -570,23 +563,23 @@ figures of each run.
      - Hold, fast
      - Time (s)
    * - ``small``
-     - 296,610
-     - 14
-     - 5,748,076
-     - 4.796
-     - 0.085
-     - 7.129
-     - 0.158
-     - 862
+     - 315,517
+     - 18
+     - 6,127,955
+     - 3.410
+     - 0.410
+     - 6.578
+     - 0.214
+     - 650
    * - ``node``
-     - 48,055
+     - 48,222
      - 0
-     - 727,914
-     - 4.958
-     - 0.299
-     - 7.196
-     - 0.177
-     - 196
+     - 729,296
+     - 4.781
+     - 0.329
+     - 7.132
+     - 0.173
+     - 191
    * - ``bist_group``
      - 17,194
      - 0
@@ -595,7 +588,7 @@ figures of each run.
      - 0.281
      - 7.690
      - 0.192
-     - 176
+     - 279
    * - ``repair_chain``
      - 7,434
      - 0
@@ -604,34 +597,34 @@ figures of each run.
      - 0.242
      - 4.851
      - 0.193
-     - 70
+     - 151
    * - ``fuse_ctrl``
-     - 23,699
+     - 23,666
      - 0
-     - 369,004
-     - 3.798
-     - 0.298
-     - 4.485
-     - 0.195
-     - 128
+     - 367,302
+     - 4.088
+     - 0.317
+     - 4.621
+     - 0.196
+     - 239
    * - ``framer``
-     - 6,940
+     - 7,459
      - 0
-     - 110,266
-     - 2.888
-     - 0.271
-     - 4.124
-     - 0.193
-     - 156
+     - 115,984
+     - 2.748
+     - 0.258
+     - 4.067
+     - 0.181
+     - 71
    * - ``shift_seq``
-     - 55,417
-     - 10
-     - 1,717,510
-     - 5.565
-     - 0.218
-     - 7.502
-     - 0.122
-     - 425
+     - 55,988
+     - 12
+     - 1,755,962
+     - 5.649
+     - 0.234
+     - 7.472
+     - 0.164
+     - 304
    * - ``slot_sched``
      - 26,686
      - 0
@@ -640,25 +633,25 @@ figures of each run.
      - 0.285
      - 6.978
      - 0.199
-     - 158
+     - 122
    * - ``egress``
-     - 44,061
+     - 44,310
      - 4
-     - 1,027,073
-     - 5.886
-     - 0.246
-     - 7.642
-     - 0.195
-     - 412
+     - 1,006,492
+     - 6.089
+     - 0.321
+     - 7.663
+     - 0.191
+     - 328
    * - ``axi_src``
-     - 7,611
+     - 7,813
      - 2
-     - 394,606
-     - 4.882
-     - 0.261
-     - 7.436
-     - 0.171
-     - 177
+     - 399,060
+     - 4.258
+     - 0.239
+     - 4.691
+     - 0.182
+     - 77
    * - ``tap_cfg``
      - 29,754
      - 0
@@ -667,7 +660,7 @@ figures of each run.
      - 0.463
      - 8.340
      - 0.198
-     - 97
+     - 140
    * - ``regs``
      - 3,552
      - 0
@@ -676,12 +669,11 @@ figures of each run.
      - 0.312
      - 7.012
      - 0.196
-     - 55
+     - 90
 
-The worst setup path of the small build at the slow corner is the recovery
-check of the ``clk`` reset tree from its synchronizer. The small build's
-routed netlist was proved equal to the RTL in 185 s, with 2,293 outputs and
-2,548 macro pins compared.
+
+The small build's routed netlist was proved equal to the RTL in 385 s,
+with 2,293 outputs and 3,228 macro pins compared.
 
 Setup slack after routing is larger than synthesis estimates, because
 synthesis estimates every wire from the area of the whole top (section 5).
@@ -689,8 +681,7 @@ The layout's timer and synthesis were also seen to time one path of the
 same small-build netlist 5.5 ns apart, with ideal clocks and no wires
 (``u_shift_seq/u_unload_queue/fetch_pos[8]``, 7.14 ns against 12.68 ns), in
 a run before the timing changes of section 5. Hold slack after extraction
-of the routed wires falls below the 0.2 ns repair margin in several runs
-but stays positive at both corners.
+of the routed wires falls below the 0.2 ns repair margin in several runs.
 
 Every run keeps its synthesized netlist (``synth/<top>.v``), the synthesis
 stages for the equivalence check (``synth/stages/``) and the routed netlist

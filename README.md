@@ -1,15 +1,15 @@
 # Soapwort-PSN
 
 Soapwort-PSN is a packetized scan and memory-repair subsystem for automotive
-radar chips. A tester sends frames of scan packets over a 32-bit (large
-build) or 8-bit (small build) packet bus. Every scan node takes its slot of
-each packet, shifts its core's chains, compares the responses on chip and
-returns them in the same bit positions of the egress frame. All cores capture
-in one window, and only at the end of a pattern whose frames all arrived
-intact, so a corrupted frame is reported as a transport error and never
-becomes a silent wrong capture. BIST groups test the embedded SRAMs, analyze
-their fails, load repairs into their repair ports and keep the repair image
-in fuses.
+radar chips. This is release 1.0. A tester sends frames of scan packets over
+a 32-bit (large build) or 8-bit (small build) packet bus. Every scan node
+takes its slot of each packet, shifts its core's chains, compares the
+responses on chip and returns them in the same bit positions of the egress
+frame. All cores capture in one window, and only at the end of a pattern
+whose frames all arrived intact, so a corrupted frame is reported as a
+transport error and never becomes a silent wrong capture. BIST groups test
+the embedded SRAMs, analyze their fails, load repairs into their repair ports
+and keep the repair image in fuses.
 
 ```
  pkt_in ─► framer ─► sequencer ──command tree (shift, unload)──► node x N ─► core clock controllers
@@ -57,8 +57,9 @@ in fuses.
   spare column groups, and repair register chains that drive every memory's
   repair port.
 - A fuse controller that keeps the repair image in two SEC-DED protected
-  copies, loads it at power-up, falls back to copy B header by header and
-  appends later repairs.
+  copies, loads it at power-up, falls back to copy B header by header,
+  appends later repairs and passes over a header that a cut programming run
+  left torn, so a later insertion still loads.
 
 ## Builds
 
@@ -99,6 +100,17 @@ make lint test elab coverage formal mutants
 <target>`, goes on past a failing one and prints the wall time and exit code
 of each. It fails when any of them fails.
 
+CI time was brought down by removing repeated work, not checks. Coverage
+runs every small-build top-level test and, on the large build, only the
+three tests that the small build cannot run in Verilator. The unit benches,
+whose points the top-level runs reach, and the large-build twins of
+small-build tests are left out of coverage, each listed with its reason in
+`dv/coverage/not_run`, and all of them still run in `make test`. The large
+coverage model is compiled at -O0 because it runs three tests, each mutant
+is compiled and run in one simulator call, and every target starts its
+longest runs first from `dv/run_times.list` (`make run-times` rewrites it
+from a full run). CI still misses its time targets (Known Issues, item 9).
+
 Every target writes below `build/` (set `BUILD=dir` to move it). The tools
 behind each step, and their versions, are listed in `tools/README.rst`.
 
@@ -122,6 +134,8 @@ behind each step, and their versions, are listed in `tools/README.rst`.
 | `make gate`       | Small-build netlist in the simulator from X: the test `basic` and the reset test from X | no |
 | `make equiv`      | Equivalence of one netlist (`UNIT`, `UNIT_LIST`, `NETLIST`, `STAGES`) with its RTL | no |
 | `make equiv-units` | Synthesis and equivalence of each large-build unit alone | no |
+| `make run-times`  | Rewrites `dv/run_times.list` from the last test and coverage runs | no |
+| `make check-tools` | Fails when a command that CI calls is not on the path | yes, ahead of the test command |
 
 Synthesis with `SYNTH_STAGES=1` also writes the stages folder that guides
 the equivalence check.
@@ -142,42 +156,47 @@ requirements are shown beside the figure.
 | BIRA repairs of maps that the exhaustive search can repair, unit testbench | 1,630 of 1,630 (100 %), no unsafe repair | at least 99 % | `make bira-rate` |
 | Memory repair at the top level, small build, 1,007 random maps with fails | 865 of 865 repairable maps repaired (100 %), no unsafe repair | at least 99 % | `make mem-campaign` |
 | Power-up repair, large build, full image (62 records), copy A uncorrectable in every word, read latency 150 cycles | 9,960 cycles | within 12,000 cycles | `make powerup` |
-| Small build synthesis at the slow corner | 263,695 cells, 50,692 flops, 14 SRAM macros, worst `clk` setup slack 0.437 ns (4.690 ns without wires), `tck` 9.754 ns | 0 ns or more | `make synth-small` |
-| Large build synthesis at the slow corner | 2,418,820 cells, 428,999 flops, 16 SRAM macros, worst `clk` setup slack 0.184 ns (4.688 ns without wires), `tck` 9.751 ns | 0 ns or more | `make synth-large` |
-| Scan node cells, large build (48 nodes) | 2,074,831, from 3,068,096 before the response path change | | `make synth-large` |
-| RTL line and branch coverage, both builds merged | 98.9 % of lines, 98.8 % of branches after exclusions, 50 of 50 cover points hit | 90 % each, every cover point | `make coverage` |
+| Small build synthesis at the slow corner | 247,745 cells, 46,790 flops, 18 SRAM macros, worst `clk` setup slack 0.212 ns (4.691 ns without wires), `tck` 9.754 ns, no failing endpoint | 0 ns or more | `make synth-small` |
+| Large build synthesis at the slow corner | 2,421,112 cells, 429,097 flops, 18 SRAM macros, worst `clk` setup slack 0.107 ns (4.690 ns without wires), `tck` 9.751 ns, no failing endpoint | 0 ns or more | `make synth-large` |
+| Scan node cells, large build (48 nodes) | 2,075,978, from 3,068,096 before the response path change | | `make synth-large` |
+| RTL line and branch coverage, both builds merged | 97.9 % of lines, 97.7 % of branches after exclusions, 50 of 50 cover points hit, on every small-build top-level run and three large-build runs (the runs left out are listed with their reason in `dv/coverage/not_run`) | 90 % each, every cover point | `make coverage` |
 | Mutants (30 drawn) | 26 killed, 2 proved equivalent, 2 waived | every mutant killed or proved, at most 2 waived | `make mutants` |
 | Gate-level test `basic`, small-build netlist | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
 | Control outputs after reset from X, small-build netlist | none unknown, with either reset released first | every control output known | `make gate` |
-| Equivalence of the synthesized small build with its RTL | equivalent, 2,293 outputs and 2,548 macro pins, 279 s, measured before this release's framer, queue and node changes (the release's routed small build is proved equal in `make pnr`) | equal | `make equiv` |
-| Equivalence of synthesized large-build units with their RTL | 10 of 10 equivalent, measured before `sw_tap_cfg` joined the list and before this release's framer, queue and node changes (`sw_tap_cfg` was proved alone, and the release's routed framer, egress, sequencer and node in `make pnr`) | equal | `make equiv-units` |
-| Formal proofs | framer relock to depth 44 (frames of COUNT zero) and 60 (one 64-bit packet, false sync in payload), noise up to 13 cycles in both, CRC lemma by k-induction at every depth, slot bit accounting to depth 15, all pass, 185 s with the checks side by side | | `make formal` |
+| Equivalence of the synthesized small build with its RTL | equivalent, 5,521 compare points (2,293 outputs, 3,228 macro pins), 165 s | equal | `make equiv` |
+| Equivalence of synthesized large-build units with their RTL | 11 of 11 equivalent | equal | `make equiv-units` |
+| Formal proofs | framer relock to depth 44 (frames of COUNT zero) and 60 (one 64-bit packet, false sync in payload), noise up to 13 cycles in both, CRC lemma by k-induction at every depth, slot bit accounting to depth 15, all pass, 176 s with the checks side by side | | `make formal` |
 
 `make pnr` lays out the small build whole and the large build unit by unit
 (its trees, reset synchronizers and top-level glue are not laid out). Every
-run below has all nets routed, no router DRC violation, positive setup and
-hold slack at the slow and fast corners after extraction, and a routed
-netlist proved equal to its RTL (`make pnr`, 12 of 12 runs pass). The runs
-`small`, `node`, `framer`, `shift_seq` and `egress` were repeated on this
-release's RTL (`make pnr PNR_RUNS="framer egress shift_seq node small"`, 5
-of 5 pass, on eight cores that other jobs shared). The other seven were laid
-out on the RTL before it, whose changes since reach those units only in
-simulation-only code.
+run was made on the release commit's design, constraints and layout
+settings. The eleven large-build unit runs (`make pnr` with `PNR_RUNS`
+naming them) and the small build (`make pnr PNR_RUNS=small`) each have all
+nets routed, no router DRC violation, positive setup and hold slack at the
+slow and fast corners after extraction and a routed netlist proved equal to
+its RTL, 12 of 12 runs passing the run check, and `make gate` passes on the
+small build's synthesized netlist. The small build passed at the third
+attempt. At the former 40 % core utilization the router still held 19
+spacing violations after about 85 minutes and was stopped, and at 32 % it
+routed cleanly but kept -0.031 ns of hold slack at the slow corner, so its
+layout now uses 32 % and a hold repair margin of 0.3 ns
+(`syn/pnr/small.mk`). Each time is that of synthesis and layout on three
+(units) or four (small) cores of a shared machine.
 
 | Run | Part | Cells | Macros | Area (um2) | Setup slow / fast (ns) | Hold slow / fast (ns) | Time (s) |
 |-----|------|-------|--------|------------|------------------------|-----------------------|----------|
-| `small` | small build, whole | 296,610 | 14 | 5,748,076 | 4.796 / 7.129 | 0.085 / 0.158 | 862 |
-| `node` | large build, one scan node | 48,055 | 0 | 727,914 | 4.958 / 7.196 | 0.299 / 0.177 | 196 |
-| `bist_group` | large build, one BIST group with BIRA | 17,194 | 0 | 224,802 | 6.060 / 7.690 | 0.281 / 0.192 | 176 |
-| `repair_chain` | large build, one repair chain | 7,434 | 0 | 123,454 | 4.641 / 4.851 | 0.242 / 0.193 | 70 |
-| `fuse_ctrl` | large build, fuse controller | 23,699 | 0 | 369,004 | 3.798 / 4.485 | 0.298 / 0.195 | 128 |
-| `framer` | large build, framer | 6,940 | 0 | 110,266 | 2.888 / 4.124 | 0.271 / 0.193 | 156 |
-| `shift_seq` | large build, sequencer | 55,417 | 10 | 1,717,510 | 5.565 / 7.502 | 0.218 / 0.122 | 425 |
-| `slot_sched` | large build, slot scheduler | 26,686 | 0 | 387,276 | 4.293 / 6.978 | 0.285 / 0.199 | 158 |
-| `egress` | large build, egress | 44,061 | 4 | 1,027,073 | 5.886 / 7.642 | 0.246 / 0.195 | 412 |
-| `axi_src` | large build, in-system source | 7,611 | 2 | 394,606 | 4.882 / 7.436 | 0.261 / 0.171 | 177 |
-| `tap_cfg` | large build, TAP side | 29,754 | 0 | 487,286 | 7.610 / 8.340 | 0.463 / 0.198 | 97 |
-| `regs` | large build, register block | 3,552 | 0 | 55,533 | 4.588 / 7.012 | 0.312 / 0.196 | 55 |
+| `small` | small build, whole | 315,517 | 18 | 6,127,955 | 3.410 / 6.578 | 0.410 / 0.214 | 650 |
+| `node` | large build, one scan node | 48,222 | 0 | 729,296 | 4.781 / 7.132 | 0.329 / 0.173 | 191 |
+| `bist_group` | large build, one BIST group with BIRA | 17,194 | 0 | 224,802 | 6.060 / 7.690 | 0.281 / 0.192 | 279 |
+| `repair_chain` | large build, one repair chain | 7,434 | 0 | 123,454 | 4.641 / 4.851 | 0.242 / 0.193 | 151 |
+| `fuse_ctrl` | large build, fuse controller | 23,666 | 0 | 367,302 | 4.088 / 4.621 | 0.317 / 0.196 | 239 |
+| `framer` | large build, framer | 7,459 | 0 | 115,984 | 2.748 / 4.067 | 0.258 / 0.181 | 71 |
+| `shift_seq` | large build, sequencer | 55,988 | 12 | 1,755,962 | 5.649 / 7.472 | 0.234 / 0.164 | 304 |
+| `slot_sched` | large build, slot scheduler | 26,686 | 0 | 387,276 | 4.293 / 6.978 | 0.285 / 0.199 | 122 |
+| `egress` | large build, egress | 44,310 | 4 | 1,006,492 | 6.089 / 7.663 | 0.321 / 0.191 | 328 |
+| `axi_src` | large build, in-system source | 7,813 | 2 | 399,060 | 4.258 / 4.691 | 0.239 / 0.182 | 77 |
+| `tap_cfg` | large build, TAP side | 29,754 | 0 | 487,286 | 7.610 / 8.340 | 0.463 / 0.198 | 140 |
+| `regs` | large build, register block | 3,552 | 0 | 55,533 | 4.588 / 7.012 | 0.312 / 0.196 | 90 |
 
 The campaign counts a frame as flagged when its record reports CRCE or ADOPT,
 or when it is counted in a later record's missing count. doc/synthesis.rst
@@ -188,55 +207,47 @@ gives the synthesis figures per unit and per node submodule.
 Each line is a missed target, a feature not yet built, a failing or missing
 check, or a weakness found by a probe or by reasoning.
 
-1. Setup timing meets the clocks in synthesis with little margin: 0.184 ns
-   on the sequencer's beat queue count, 0.327 ns on the source's next frame
-   address and 0.473 ns on the slot scheduler's map registers in the large
-   build (`make synth-large`), and 0.437 ns on the slot scheduler's map
-   registers in the small build (`make synth-small`). Slack moves by up to
-   2.9 ns between synthesis runs of units whose RTL did not change, because
-   synthesis trades spare time for area across the whole design. One such
-   run buffered the unload bank bit of a node's command through a chain of
-   13 inverters and missed the clock by 2.496 ns in 28 endpoints of one node,
-   which resolving both banks side by side in the node removed.
+1. Setup timing meets the clocks in synthesis with little margin: 0.107 ns
+   on `clk` in the large build (`make synth-large`) and 0.212 ns in the
+   small build (`make synth-small`), with an ideal clock. Slack moves by up
+   to 2.9 ns between synthesis runs of units whose RTL did not change,
+   because synthesis trades spare time for area across the whole design. One
+   such run buffered the unload bank bit of a node's command through a chain
+   of 13 inverters and missed the clock by 2.496 ns in 28 endpoints of one
+   node, which resolving both banks side by side in the node removed.
 2. `make pnr` runs no antenna check and no DRC or LVS of the GDS beyond the
    router's own DRC. It lays out the large build unit by unit, without its
-   distribution and merge trees, reset synchronizers and top-level glue,
-   and the unit runs time their ports against the chip's port budget
-   rather than their real neighbours. The large build is proved equal to
-   its RTL unit by unit only (`make equiv-units`, `make pnr`), which leaves
-   its top-level glue unproved.
+   distribution and merge trees, reset synchronizers and top-level glue, and
+   the unit runs time their ports against the chip's port budget rather than
+   their real neighbours. The large build is proved equal to its RTL unit by
+   unit only (`make equiv-units`, `make pnr`), which leaves its top-level
+   glue unproved.
 3. The node's cell count fell by a third, not by half as the response path
-   change set out to do: 220,667 to 143,723 cells for the six nodes of the
-   small build and 3,068,096 to 2,074,831 cells for the 48 of the large
-   build (`make synth`, with the unload lookup of both banks side by side
-   since). The response window fell from 32 packets to 4 (the response
-   logic from 102,772 to 23,172 cells in the small build, measured before the
-   lookup change). The 32-entry fail
-   log, the per-chain fail counts and chain lengths, the two banks' maps and
-   the slot assembly make up the rest and are required features.
-4. The sequencer grew from 18,935 to 45,898 cells in the small build
-   (`make synth-small`) with its stimulus, control and unload queues. The
-   stimulus FIFO of 128 beats is built from flops because each of its banks
-   is below the macro threshold.
+   change set out to do: 220,667 to 144,131 cells for the six nodes of the
+   small build and 3,068,096 to 2,075,978 cells for the 48 of the large
+   build (`make synth`). The response window fell from 32 packets to 4. The
+   32-entry fail log, the per-chain fail counts and chain lengths, the two
+   banks' maps and the slot assembly make up the rest and are required
+   features.
+4. The sequencer holds 28,591 cells in the small build (`make synth-small`)
+   and 12 SRAM macros in its large-build layout run (`make pnr`), against
+   45,898 cells and 10 macros in the previous release, before the CUT flag
+   joined its queues. The stimulus FIFO of 128 beats is built from flops
+   because each of its banks is below the macro threshold.
 5. `resp_record_queue_full` fails on the small build and is listed in
-   `dv/known_failures.list`. Its bound reaches 7 waiting records
-   (`make test`), because an empty frame takes 12 beats and 16 records need
-   an egress lag of about 200 cycles, while the stimulus backlog that makes
-   the lag stays below the 128-beat FIFO. The full record queue is reached
-   on the large build (`record_queue_overflow`, simulator only).
+   `dv/known_failures.list`. Its bound reaches 7 waiting records (`make
+   test`), because an empty frame takes 12 beats and 16 records need an
+   egress lag of about 200 cycles, while the stimulus backlog that makes the
+   lag stays below the 128-beat FIFO. The full record queue is reached on
+   the large build (`record_queue_overflow`, simulator only).
 6. In the large build the in-system source idles between frames when
    fetching cannot keep ahead, because memory and output both move one word
    per cycle: 211 idle cycles in 9 gaps (0 to 93) at a memory latency of 2
    cycles (`make test`, `src_large`, SOURCE_FRAME_GAP).
-7. The in-system source waits with BUSY set and ACTIVE clear while the pins
-   have stopped inside a frame or after beats that begin a sync word. In
-   the small build a pin stream that ends with a stray 0x1D byte, outside a
-   locked frame, holds off a run until more pin beats arrive or CTRL.ABORT
-   is written.
-8. A TAP host that drives TMS in the first two TCK cycles after `trst_n`
+7. A TAP host that drives TMS in the first two TCK cycles after `trst_n`
    rises is ignored for those cycles, because of the release synchronizer
    (interface specification, resets).
-9. The framer relock proofs in `make formal` are bounded. Frames of COUNT
+8. The framer relock proofs in `make formal` are bounded. Frames of COUNT
    zero are proved to depth 44 (noise of up to 13 cycles after reset, which
    holds a frame forged in the noise), and frames of one 64-bit packet, the
    smallest that holds a false sync in payload, to depth 60 (noise of up to
@@ -248,53 +259,57 @@ check, or a weakness found by a probe or by reasoning.
    are not covered by the relock proofs. A frame forged from noise that
    carries a SEQ the tester sends later defeats the two-frame bound, as the
    specification's SEQ rules allow.
-10. Coverage runs the large build's top-level tests in a Verilator model
-    with loops kept as loops (`--unroll-count 1`) and C++ at -O1, because
-    the default model compiled far too slowly. CI stays above its half-hour
-    aim: `.ci/run` took 2,891 s in a fresh clone on eight cores that a
-    four-core layout run shared, of which lint 95 s, test 1,261 s, elab 5 s,
-    coverage 1,207 s, formal 185 s and mutants 138 s, as `.ci/run` prints
-    them. Coverage, formal and mutants together took 1,530 s. The large
-    build's `tap_readback`, `tap_config_scan`, `tap_trst_guard` and
-    `reset_trst_only` (1,010 s of CPU) are not run in Verilator. They are
-    listed with their reason in `dv/coverage/not_run`, and each passed there
-    once and reached no point that other runs miss.
-11. The cover point `c_record_queue_full` is reached only on the large
-    build (`record_queue_overflow`), whose full record queue the small
-    build's stimulus cannot reach (item 5).
-12. The TAP's idle guard (a request after a TAP reset meeting the `clk` side
+9. CI misses its time targets. `.ci/run` took 2,186 s (36.4 minutes, as it
+   prints them, with 12,746 s of CPU time) in a fresh clone with an empty
+   HOME on eight cores that a layout run shared (`/usr/bin/time -v env HOME=
+   CI=true bash .ci/run`), of which lint 90 s, test 1,326 s, elab 6 s,
+   coverage 448 s, formal 176 s and mutants 140 s, against the half-hour
+   target. On two cores it was not measured to the end. From its CPU time it
+   needs at least 106 minutes there, against the target of 90 and close to
+   CI's own limit of 120, although runs on an idle machine take less CPU
+   time than under that load (`basic` on the large build 44 s alone, 81 s in
+   that run). A run under `taskset -c 0,1`, with the other six cores busy,
+   took 77 s per large-build top-level run on average over its first 23
+   runs, and large-build runs are 113 of the 249 runs of `make test`. The
+   large build simulates at about 200 `clk` cycles per second, so its
+   top-level tests hold most of the time, and no run may be dropped from
+   `make test`.
+10. The cover point `c_record_queue_full` is reached only on the large build
+    (`record_queue_overflow`), whose full record queue the small build's
+    stimulus cannot reach (item 5).
+11. The TAP's idle guard (a request after a TAP reset meeting the `clk` side
     still busy) is tested only in the TAP unit testbench at a bus latency of
     600 cycles. At the top level a new request needs about 360 `clk` cycles,
     while the register block answers within 64, so the guard cannot be
     reached within the specification.
-13. A fail presented to the redundancy analysis while allocation runs is
+12. A fail presented to the redundancy analysis while allocation runs is
     tested only in the unit testbench (`bira_late`), because the BIST
     controller never presents one. The fuse writer competes with the
     analysis writer only at the repair chain's ports (`chain`), not through
     a BIST group.
-14. A fuse header word with five or more bit errors can decode as a data
+13. A fuse header word with five or more bit errors can decode as a data
     word, so its insertion is skipped without a flag. The load rules hold
     for up to four bit errors. With three or four errors in both copies of a
     header the load fails and no repair is applied.
-15. A programming run cut while copy A's header is burned leaves a torn
+14. A programming run cut while copy A's header is burned leaves a torn
     header, whose partial COUNT can reach a later run's insertion after a
-    miscorrection. The load goes on at that insertion's header and reads
-    it again in both copies, so each torn header adds two reads to the
-    power-up time. A torn header whose copy B header word or data words
-    also have bit errors still fails the load. `fuse_torn_header` reaches
-    the later insertion at one cut point per build, under a searched burn
-    order, and the unit runs `fuse_small` and `fuse_large` at two and four.
-16. A full fuse image holds 62 records in the large build and 14 in the
-    small build, so at most that many memories are repaired at power-up.
-    The power-up figure is for a full image.
-17. Two mutants (M21, M22 in the in-system source) are waived as equivalent
+    miscorrection. The load goes on at that insertion's header and reads it
+    again in both copies, so each torn header adds two reads to the power-up
+    time. A torn header whose copy B header word or data words also have bit
+    errors still fails the load. `fuse_torn_header` reaches the later
+    insertion at one cut point per build, under a searched burn order, and
+    the unit runs `fuse_small` and `fuse_large` at two and four.
+15. A full fuse image holds 62 records in the large build and 14 in the
+    small build, so at most that many memories are repaired at power-up. The
+    power-up figure is for a full image.
+16. Two mutants (M21, M22 in the in-system source) are waived as equivalent
     by reasoning, without a proof.
-18. The large-build campaign's worst relock distance equals the two-frame
+17. The large-build campaign's worst relock distance equals the two-frame
     limit (2.00 frame lengths, `make campaign`).
-19. The specification does not say whether packets skipped by an overrun
+18. The specification does not say whether packets skipped by an overrun
     advance the shift index of the later frames of the same pattern. The
     design and the reference model count only the shifts made.
-20. The reference model opens a pattern for a FIRST provisional frame when
+19. The reference model opens a pattern for a FIRST provisional frame when
     it is accepted, and a failed verdict leaves that pattern open and
     unclean, where section 7.1 of the interface specification ignores the
     failed frame's FIRST flag. The design does the same (`held_forged`). The
@@ -306,45 +321,45 @@ check, or a weakness found by a probe or by reasoning.
     second tracker's boundary cannot be seen at the ports, because the hunt
     from the same beat takes a refused candidate again in the same cycle
     (`held_bank_rule`).
-21. The testbench leaves 32 idle beats after a LAST frame in the older
+20. The testbench leaves 32 idle beats after a LAST frame in the older
     tests, where the specification's T_W is 40. The `resp_*` tests leave 40.
-22. After `rst_n` both banks are invalid, so a frame in the first accepted
+21. After `rst_n` both banks are invalid, so a frame in the first accepted
     cycle can only be refused, and dropped beats at the two release edges
     cannot be seen at the top level.
-23. The top-level memory tests put random fault maps only on memories with
-    2 and 4 column groups. Memories with 8 column groups get one sparse map
+22. The top-level memory tests put random fault maps only on memories with 2
+    and 4 column groups. Memories with 8 column groups get one sparse map
     per group in `mem_march`. A run's operations are checked through access
     counts, word contents and read counts, not cycle by cycle, and the
     memory reference model shares the testbench memory model's address and
     fault functions.
-24. Verilator misjudges a zero repetition before a delay in an assertion
+23. Verilator misjudges a zero repetition before a delay in an assertion
     (`(!x) [*0:1] ##1 y`) and fired on a correct design, so the BIRA
     assertions use fixed delays.
-25. The simulator once stopped a top-level run (`reset_mid_frame`, large
+24. The simulator once stopped a top-level run (`reset_mid_frame`, large
     build) with an internal fault and ran into the wall-clock limit. A rerun
     of the same run passed.
-26. Gate-level simulation (`make gate`) runs one top-level test (`basic`,
+25. Gate-level simulation (`make gate`) runs one top-level test (`basic`,
     seed 1) at zero delay on the small build. The assertions inside the RTL
     modules are removed by synthesis and do not run there.
-27. The reset test from X holds every input idle and known and checks the
+26. The reset test from X holds every input idle and known and checks the
     control outputs only, for 4,000 `clk` cycles after release.
-28. With two clocks the equivalence check runs with its control rule off,
-    so glitches on clocks and resets and clock crossings are not checked.
-    Every proof is one-way (each power-up of the netlist acts as one of the
-    RTL), with registers free rather than paired (`make equiv`).
-29. The register race tests (`bank_write_at_accept`, `clear_with_commit`)
-    sweep a write over a fixed range of cycles around the event, and a
-    clear that lands ahead of a frame's compare can only be told from one
-    that lands after it by the order of the outcomes over the sweep.
-30. Synthesis estimates every wire from the area of the whole top, which
-    makes its setup figures pessimistic for a large top: the small build
-    has 1.257 ns of slack with that estimate and 4.554 ns with the load of
-    the pins alone (`make synth-small`), and the routed runs of `make pnr`
-    have more slack than either. The layout's timer and synthesis were seen
-    to time one path of the same netlist 5.5 ns apart.
-31. The router's DRC report holds at most 20,000 violations, so `make pnr`
+27. With two clocks the equivalence check runs with its control rule off, so
+    glitches on clocks and resets and clock crossings are not checked. Every
+    proof is one-way (each power-up of the netlist acts as one of the RTL),
+    with registers free rather than paired (`make equiv`).
+28. The register race tests (`bank_write_at_accept`, `clear_with_commit`)
+    sweep a write over a fixed range of cycles around the event, and a clear
+    that lands ahead of a frame's compare can only be told from one that
+    lands after it by the order of the outcomes over the sweep.
+29. Synthesis estimates every wire from the area of the whole top, which
+    makes its setup figures pessimistic for a large top: the small build has
+    0.212 ns of slack with that estimate and 4.691 ns without wires
+    (`make synth-small`), and the routed runs of `make pnr` have more slack
+    than either. The layout's timer and synthesis were seen to
+    time one path of the same netlist 5.5 ns apart.
+30. The router's DRC report holds at most 20,000 violations, so `make pnr`
     counts no more than that in a run.
-32. With frames of one 64-bit packet, 14 cycles of noise that forge two
+31. With frames of one 64-bit packet, 14 cycles of noise that forge two
     overlapping sync words and headers, followed by a false sync at the end
     of the next tester frame's payload, keep lock away past two frame
     lengths (`make -C formal task-framer_relock-payload_noise` fails at step
@@ -354,32 +369,33 @@ check, or a weakness found by a probe or by reasoning.
     sync words and two headers for this, so the bit-error campaign does not
     meet it. The earlier case of one forged frame (section 3.7) is closed by
     holding the frame that the second tracker passes, and `held_forged`
-    relocks within 1.60 (large) and 1.65 (small) frame lengths (`make test`).
-33. The framer adopts a frame at a failed provisional verdict only while its
+    relocks within 1.60 (large) and 1.65 (small) frame lengths (`make
+    test`).
+32. The framer adopts a frame at a failed provisional verdict only while its
     delay line has made up the delay of earlier adoptions (design document,
-    section 3.1). The line takes out two adjacent gaps in one cycle, so after
-    an adoption it can need more idle cycles or hunting beats than section
-    6.4 of the interface specification suggests, and the frame is then
-    counted as missing. The framer unit testbench decides those adoptions
-    from a cycle model of the line that follows the RTL's drain rule, the
-    top-level reference model adopts every held frame, and no top-level test
-    repeats adoptions back to back (`framer_stress_small` and
+    section 3.1). The line takes out two adjacent gaps in one cycle, so
+    after an adoption it can need more idle cycles or hunting beats than
+    section 6.4 of the interface specification suggests, and the frame is
+    then counted as missing. The framer unit testbench decides those
+    adoptions from a cycle model of the line that follows the RTL's drain
+    rule, the top-level reference model adopts every held frame, and no
+    top-level test repeats adoptions back to back (`framer_stress_small` and
     `framer_stress_large` do, in the unit testbench).
-34. The held-frame tests check one moment inside a hold and one after the
+33. The held-frame tests check one moment inside a hold and one after the
     verdict for the bank in use (`held_bank_write`), and `held_window` spans
     four frames rather than a missing count that would wrap past 256. The
     assertion `a_adopted_miss_in_window` in the framer would fire falsely if
     software lowered SEQ_WINDOW while an adopted frame runs, which no test
     does.
-35. In simulation a reset synchronizer whose last flop starts released,
+34. In simulation a reset synchronizer whose last flop starts released,
     behind a reset input held low from time 0 with no falling edge, resets
     its domain only at the first clock edge. The testbenches drive a falling
     edge at 1 ns, so they are not affected.
-36. The egress replay queue uses the sequencer's queue with two heads, whose
-    eight-entry head buffer cost the large-build egress 224 cells and
-    0.073 ns of setup slack over its former two FIFO banks, while the
-    sequencer lost 461 cells (`make synth-unit`, unit runs).
-37. The pin give-up tests (`pin_*`) read ACTIVE by polling the source's
+35. The egress replay queue uses the sequencer's queue with two heads, whose
+    eight-entry head buffer cost the large-build egress 224 cells and 0.073
+    ns of setup slack over its former two FIFO banks, while the sequencer
+    lost 461 cells (`make synth-unit`, unit runs).
+36. The pin give-up tests (`pin_*`) read ACTIVE by polling the source's
     STATUS, so the bound of F + 12 cycles after the give-up is checked to
     within the two to three cycles of an APB read. Where PIN_TIMEOUT is
     below 8, a beat six cycles into the wait shows that the limit is 8 and
@@ -387,7 +403,7 @@ check, or a weakness found by a probe or by reasoning.
     the source's wait count and the framer's state at the pulse are not seen
     at the ports. Each test instead checks that the reference model's framer
     held the state that its stimulus aims at.
-38. On the 8-bit bus a sync word and a header take 8 beats, and only beats
+37. On the 8-bit bus a sync word and a header take 8 beats, and only beats
     inside a frame restart the pin wait count (interface specification,
     section 16.5). At a limit of 8 to about 12 a run that waits therefore
     gives up pins that send frames back to back, at the header of the next
@@ -396,3 +412,29 @@ check, or a weakness found by a probe or by reasoning.
     header as a cut frame or as a header not yet checked is not settled by
     the specification, and no test drives the case (`pin_cut_short` starts
     its run inside a frame to avoid it).
+38. The header check ends four cycles after a header's last beat, so the
+    source learns only at the header's accept that the beats behind it fall
+    inside a frame (interface specification, section 16.8,
+    `pins_framed_late`). Pins can therefore be given up up to three cycles
+    before those beats are known to be inside a frame. This needs a wait
+    with no beat inside a frame for the whole limit, as on the 8-bit bus at
+    a limit of 8 to 11 with frames back to back (item 37), and no test
+    drives it.
+39. The framer decides a pin cut once its candidate pipeline is empty, so a
+    pin beat taken in the four cycles before the pulse delays the fill by up
+    to five cycles. The takeover bound of F + 12 cycles (interface
+    specification, section 16.5) held in the runs that measure it
+    (`src_small`, `src_large`, SOURCE_PIN_CUT), but none of them has a frame
+    whose header is accepted during that wait.
+40. The framer change that applies the adoption waiver from one flag latched
+    at the adoption was not proved equal to the framer before it: the
+    equivalence check of the unit ended with no answer (exit 2), because the
+    stored records no longer pair with the former registers. The split
+    itself and the declaration of the delay-line entry were proved equal
+    (`make equiv` of `sw_framer` against the former netlist). The framer
+    unit benches, the top-level tests and the relock proofs pass on the
+    change.
+41. The coverage runs leave out the unit benches and the large-build runs of
+    tests that also run on the small build (`dv/coverage/not_run`), so a
+    line that only a unit bench or only the large build reaches can lose its
+    coverage unnoticed while the totals stay above 90 %.

@@ -146,7 +146,15 @@ Runs listed in `dv/known_failures.list` are reported apart and do not fail
 ## Measured Results
 
 Each figure below names the make target that measured it. Targets from the
-requirements are shown beside the figure.
+requirements are shown beside the figure. Every figure was measured on release
+1.0. The runs were made in clones of commits a25bd69 (layout of the
+large-build units), f1d0cce (synthesis, equivalence and the single-test
+targets), 903f7b7 (`.ci/run`), c561b68 (`make mutants`) and 58bc8f8
+(layout of the small build), and the design, testbench, constraint and
+script files that each run reads are the same in all of them and in the
+release, apart from the small build's layout settings, which only its own
+run reads, and one case of the framer unit bench (`no_beat_after_reset`)
+added after the `.ci/run` measurement.
 
 | Figure                                   | Measured                     | Target        | Make target       |
 |------------------------------------------|------------------------------|---------------|-------------------|

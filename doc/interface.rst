@@ -1799,9 +1799,9 @@ The source takes ``CFG``, ``bank_t``, ``axi_req_t``, ``axi_rsp_t``,
      - A beat taken now falls inside an accepted frame (section 16.5)
    * - ``pins_framed_late``
      - in
-     - 3
+     - 2
      - At a header's accept, the age in cycles of the newest beat already
-       taken behind the header, zero for none. The count is pulled back to
+       taken behind the header, at most 3, zero for none. The count is pulled back to
        that age, because the header check ends four cycles after the
        header's last beat
    * - ``pins_held``

@@ -278,11 +278,14 @@ module sw_framer #(
     if (!rst_n) begin
       fill_busy_q <= 1'b0;
       fill_left_q <= '0;
-    end else if (cut_start || fill_check) begin
+    end else if (cut_start) begin
       fill_busy_q <= cut_held;
       fill_left_q <= cut_held ? cut_need : '0;
     end else if (fill_beat) begin
       fill_left_q <= fill_left_q - 1'b1;
+    end else if (fill_check) begin
+      fill_busy_q <= cut_held;
+      fill_left_q <= cut_need;
     end
   end
 

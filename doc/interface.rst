@@ -37,6 +37,9 @@ Two builds are delivered. The table gives the values that differ.
    * - Chains per node, C_MAX
      - 64
      - 32
+   * - Channels per compressed node, CH_MAX
+     - 8
+     - 4
    * - Widest packet P_MAX (bits)
      - 4,096
      - 1,024
@@ -360,11 +363,47 @@ as bytes, each 32-bit field little-endian.
 
 Packet k of a frame occupies payload bits k x P to (k + 1) x P - 1. Each
 node enabled in the frame's bank owns one contiguous slot of the packet, from
-its OFFSET for its slot width S bits. In stream mode S equals the node's chain
-count n, and slot bit c belongs to chain c. In compare mode S is 3 x n, and
-slot bits 3c, 3c + 1 and 3c + 2 carry the stimulus, the expected value and the
-mask bit of chain c. Bits that no enabled node owns, and the padding bits, are
-ignored on the way in and echoed unchanged on the way out.
+its OFFSET for its slot width S bits. Bits that no enabled node owns, and the
+padding bits, are ignored on the way in and echoed unchanged on the way out.
+
+A node works in one of four modes, set by COMPARE and COMPRESS in its map
+entry (section 13.3). The table gives each mode's slot width and the meaning
+of its slot bits, for a node with n chains, m input channels and q outputs.
+Slot bit positions count from the slot's first bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - COMPRESS, COMPARE
+     - S
+     - Slot bits in
+     - Slot bits returned
+   * - Stream
+     - 0, 0
+     - n
+     - Stimulus of chain c at bit c
+     - Response of chain c at bit c
+   * - Compare
+     - 0, 1
+     - 3n
+     - Stimulus, expected value and mask of chain c at bits 3c, 3c + 1 and
+       3c + 2
+     - Response of chain c at 3c, its fail flag at 3c + 1, zero at 3c + 2
+   * - Compressed stream
+     - 1, 0
+     - max(m, q)
+     - Channel i at bit i, bits m and above ignored
+     - Output j at bit j, zero at bits q and above
+   * - Compressed compare
+     - 1, 1
+     - m + 2q
+     - Channel i at bit i, expected value and mask of output j at bits
+       m + 2j and m + 2j + 1
+     - Zero at bits 0 to m - 1, output j at m + 2j, its fail flag at
+       m + 2j + 1
+
+The compressed modes are described in section 8.6.
 
 5 Slot Map Banks
 ================
@@ -374,8 +413,13 @@ ignored on the way in and echoed unchanged on the way out.
 
 The block holds two slot map banks. Each bank contains the packet width P,
 the pattern length L, the frame packet limit and, for every node, an enable,
-a mode, a chain count and a slot offset. The chain lengths are not banked.
-They are node registers (section 13.5).
+a mode, a chain count, a slot offset, the channel count m, the output count
+q and an X-mask of C_MAX bits. The chain lengths are not banked. They are
+node registers (section 13.4).
+
+A map entry with COMPRESS clear ignores M, Q and the X-mask, so a map written
+without the compression fields validates and behaves as in the uncompressed
+modes alone.
 
 5.2 Commit and validation
 -------------------------
@@ -386,7 +430,10 @@ which sets BUSY for at most 256 cycles and then sets either VALID or ERR with
 an error code. Validation checks the rules below in the order given and
 reports the first that fails. Node rules are checked for enabled nodes in
 ascending node index, all rules of one node before the next node, and
-ERR_NODE holds the failing node's index.
+ERR_NODE holds the failing node's index. Rules 7 and 8 are checked only for
+nodes with COMPRESS set, and they come before rule 4, so the error codes
+are not in check order. Rules 4 to 6 use the slot width S of the node's
+mode (section 4.4).
 
 .. list-table::
    :header-rows: 1
@@ -399,6 +446,10 @@ ERR_NODE holds the failing node's index.
      - L is not zero
    * - 3
      - The chain count is between 1 and C_MAX
+   * - 7
+     - M is between 1 and CH_MAX
+   * - 8
+     - q is at most CH_MAX and at most the chain count n
    * - 4
      - The slot lies inside the packet (OFFSET + S <= P)
    * - 5
@@ -410,6 +461,9 @@ A bank with no enabled node is valid when rules 1 and 2 hold.
 
 5.3 Banks in use
 ----------------
+
+The X-mask registers are bank registers like the map entries, so a node can
+join through one bank with a new X-mask while the other bank is in use.
 
 A bank is in use from the acceptance of a header that names it until the
 egress has sent that frame's CRC (for a frame the egress does not send, until
@@ -746,6 +800,51 @@ one, the tester leaves T_W idle beats after every LAST frame. P is the packet
 width of the bank of the LAST frame and of every frame that follows it before
 the idle beats.
 
+8.6 Scan compression
+--------------------
+
+A node in a compressed mode feeds its n chains from m input channels through
+a decompressor, and returns q compacted outputs instead of the chain
+responses. The node shifts, captures and answers unloads in the same cycles
+as in the uncompressed modes. Every latency of sections 8.3, 8.4, 9.1 and 10
+is the same in every mode, so nodes of all four modes can share one bank.
+
+The decompressor is a ring generator of R = 32 state bits s[31:0] with the
+primitive characteristic polynomial x^32 + x^22 + x^2 + x + 1. The ring
+changes only at a shift of its node in a compressed mode. Shift k of a
+pattern (section 8.2) takes the channel bits ch[i] of the slot, i < m, and
+does the following in order:
+
+#. Clear. For k = 0 the state is taken as zero.
+#. Advance. The state is multiplied by x modulo the polynomial:
+   t[0] = s[31], t[i] = s[i - 1] XOR s[31] for i in 1, 2 and 22, and
+   t[i] = s[i - 1] for every other i.
+#. Inject. Each channel i < m is XORed into positions a_i and b_i of t
+   (table 8.6a). The result u is the new state.
+#. Phase shifter. Chain c receives u[t0] XOR u[t1] XOR u[t2] with the taps
+   of row c of table 8.6b, for c < n and k >= L - l_c, and zero otherwise.
+
+Shifts of other nodes, capture windows, shifts that an overrun skips,
+unload-only commands and frames of a bank in which the node is not enabled
+leave the state unchanged. The tester budgets the ring's start-up shifts
+inside L. Both builds use one set of tables, and the small build uses their
+first CH_MAX and C_MAX rows.
+
+.. include:: ring_tables.rst
+
+The compactor forms output j, j < q, at every shift of the node as the XOR
+of the responses of chains c < n with c mod q = j whose bit in the X-mask of
+the frame's bank is clear. A chain's response is its ``scan_out`` value at
+the shift for k < l_c and zero for k >= l_c (section 8.2). A chain whose
+X-mask bit is set never reaches an output, so a chain that drives an unknown
+value can be taken out. The X-mask has no effect in the uncompressed modes.
+
+In compressed compare mode output j fails on shift k when unload is valid,
+its mask bit is one and the output differs from its expected bit. There is
+no condition on the chain lengths, because an output covers several chains.
+The output fails commit as chain fails do (section 9.1), count in their own
+counters (section 9.2) and are logged with the OUTPUTS bit set (section 9.3).
+
 9 Compare Results and Fail Log
 ==============================
 
@@ -764,19 +863,24 @@ discarded. A transport error therefore never counts as a device fail.
 Every chain has an 8-bit fail count that saturates at 255. It counts patterns
 in which the chain failed. It is incremented at the first commit within a
 pattern that holds a fail for that chain, and at most once per pattern.
+Every node also has CH_MAX output fail counts that follow the same rules for
+the outputs of compressed compare mode. A chain fail never counts in an
+output count, and an output fail never counts in a chain count.
 
 9.3 Fail log
 ------------
 
 Every node logs its first 32 failing shift cycles. A shift cycle fails when
-any chain fails in it. An entry holds the pattern number, the shift index k
-and the fail vector of all chains. The pattern number counts the FIRST frames
+any chain or output fails in it. An entry holds the pattern number, the shift
+index k, the fail vector and the OUTPUTS bit. With OUTPUTS clear the vector
+holds chain c at bit c. With OUTPUTS set it holds output j at bit j and zeros
+from bit q up. The pattern number counts the FIRST frames
 delivered to the nodes since reset or the last clear, modulo 65,536, so the
 first pattern is number 1. Every node counts every delivered FIRST frame,
 whether it is enabled in that frame's bank or not. Adopted frames are not
 delivered and are not counted. Entries written during a frame are committed with
 its verdict and rolled back otherwise. A full log stays full until cleared,
-and further fails are not logged. NODE_CTRL.CLEAR clears the counts and the
+and further fails are not logged. NODE_CTRL.CLEAR clears both sets of counts and the
 log. A clear in the same cycle as a commit wins, and the commit is lost.
 A clear also discards the compare results that the node holds for a frame
 whose verdict has not reached it yet, so those results neither enter the log
@@ -1183,7 +1287,17 @@ are shared by both banks.
    * - 0x100 + 0x400b + 4n
      - NODE_MAP
      - RW
-     - [12:0] OFFSET, [22:16] chain count n, [30] COMPARE, [31] ENABLE
+     - [12:0] OFFSET, [22:16] chain count n, [23] COMPRESS, [27:24] M
+       (channel count m), [29:28] Q (q = 2^Q), [30] COMPARE, [31] ENABLE
+   * - 0x200 + 0x400b + 8n
+     - XMASK_LO
+     - RW
+     - X-mask of chains 31 to 0 of node n
+   * - 0x204 + 0x400b + 8n
+     - XMASK_HI
+     - RW
+     - X-mask of chains 63 to 32 of node n (small build: writes ignored,
+       reads zero)
    * - 0x800
      - BANK_CTRL
      - WO
@@ -1192,7 +1306,7 @@ are shared by both banks.
      - BANK_STATUS
      - RO
      - [0] VALID0, [1] VALID1, [2] BUSY0, [3] BUSY1, [4] IN_USE0, [5] IN_USE1,
-       [10:8] ERR0, [14:12] ERR1, [21:16] ERR_NODE0, [29:24] ERR_NODE1
+       [11:8] ERR0, [15:12] ERR1, [21:16] ERR_NODE0, [29:24] ERR_NODE1
 
 All bank registers reset to zero.
 
@@ -1224,6 +1338,10 @@ Node n has its registers at 0x10000 + 0x1000 x n.
      - FAIL_COUNT
      - RO
      - [7:0] fail count of chain c
+   * - 0x500 + 4j
+     - OUT_FAIL_COUNT
+     - RO
+     - [7:0] fail count of output j, j < CH_MAX
    * - 0x800 + 16e
      - LOG_INFO
      - RO
@@ -1236,6 +1354,10 @@ Node n has its registers at 0x10000 + 0x1000 x n.
      - LOG_FAIL_HI
      - RO
      - Entry e: fail vector of chains 63 to 32 (zero in the small build)
+   * - 0x80C + 16e
+     - LOG_KIND
+     - RO
+     - Entry e: [0] OUTPUTS, set when the fail vector holds outputs
 
 Log entries at or beyond LOG_COUNT read as zero.
 

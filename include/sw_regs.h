@@ -130,6 +130,8 @@
 #define SW_BANK_L                   0x004u
 #define SW_BANK_LIMIT               0x008u
 #define SW_BANK_NODE_MAP(n)         (0x100u + 4u * (uint32_t)(n))
+#define SW_BANK_XMASK_LO(n)         (0x200u + 8u * (uint32_t)(n))
+#define SW_BANK_XMASK_HI(n)         (0x204u + 8u * (uint32_t)(n))
 
 #define SW_BANK_P_MASK              0x00001FFFu
 #define SW_BANK_L_MASK              0x0000FFFFu
@@ -140,6 +142,11 @@
 #define SW_NODE_MAP_OFFSET_MASK     0x00001FFFu
 #define SW_NODE_MAP_COUNT_SHIFT     16u
 #define SW_NODE_MAP_COUNT_MASK      0x007F0000u
+#define SW_NODE_MAP_COMPRESS        (1u << 23)
+#define SW_NODE_MAP_M_SHIFT         24u
+#define SW_NODE_MAP_M_MASK          0x0F000000u
+#define SW_NODE_MAP_Q_SHIFT         28u
+#define SW_NODE_MAP_Q_MASK          0x30000000u
 #define SW_NODE_MAP_COMPARE         (1u << 30)
 #define SW_NODE_MAP_ENABLE          (1u << 31)
 
@@ -153,7 +160,7 @@
 #define SW_BANK_STATUS_BUSY(b)      (1u << (2u + (b)))
 #define SW_BANK_STATUS_IN_USE(b)    (1u << (4u + (b)))
 #define SW_BANK_STATUS_ERR_SHIFT(b) (8u + 4u * (b))
-#define SW_BANK_STATUS_ERR_MASK(b)  (0x7u << SW_BANK_STATUS_ERR_SHIFT(b))
+#define SW_BANK_STATUS_ERR_MASK(b)  (0xFu << SW_BANK_STATUS_ERR_SHIFT(b))
 #define SW_BANK_STATUS_NODE_SHIFT(b) (16u + 8u * (b))
 #define SW_BANK_STATUS_NODE_MASK(b) (0x3Fu << SW_BANK_STATUS_NODE_SHIFT(b))
 
@@ -165,6 +172,8 @@
 #define SW_BANK_ERR_OUTSIDE         4u
 #define SW_BANK_ERR_OVERLAP         5u
 #define SW_BANK_ERR_CHAIN_LEN       6u
+#define SW_BANK_ERR_CHANNELS        7u
+#define SW_BANK_ERR_OUTPUTS         8u
 
 #define SW_BANK_REG(b, reg)         (SW_BANK_BASE(b) + (reg))
 #define SW_NODE_MAP_ADDR(b, n)      (SW_BANK_BASE(b) + SW_BANK_NODE_MAP(n))
@@ -177,9 +186,11 @@
 #define SW_NODE_CTRL                0x004u
 #define SW_NODE_CHAIN_LEN(c)        (0x100u + 4u * (uint32_t)(c))
 #define SW_NODE_FAIL_COUNT(c)       (0x400u + 4u * (uint32_t)(c))
+#define SW_NODE_OUT_FAIL_COUNT(j)   (0x500u + 4u * (uint32_t)(j))
 #define SW_NODE_LOG_INFO(e)         (0x800u + 16u * (uint32_t)(e))
 #define SW_NODE_LOG_FAIL_LO(e)      (0x804u + 16u * (uint32_t)(e))
 #define SW_NODE_LOG_FAIL_HI(e)      (0x808u + 16u * (uint32_t)(e))
+#define SW_NODE_LOG_KIND(e)         (0x80Cu + 16u * (uint32_t)(e))
 
 #define SW_NODE_LOG_ENTRIES         32u
 
@@ -202,6 +213,9 @@
 #define SW_LOG_SHIFT_INDEX_MASK     0x0000FFFFu
 #define SW_LOG_PATTERN_SHIFT        16u
 #define SW_LOG_PATTERN_MASK         0xFFFF0000u
+
+/* LOG_KIND */
+#define SW_LOG_KIND_OUTPUTS         (1u << 0)
 
 #define SW_NODE_REG(n, reg)         (SW_NODE_BASE(n) + (reg))
 

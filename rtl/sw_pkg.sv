@@ -14,6 +14,7 @@ package sw_pkg;
     int unsigned bus_width;  // W, bits per packet-bus beat
     int unsigned num_nodes;  // scan nodes
     int unsigned max_chains;  // chains per node
+    int unsigned max_channels;  // CH_MAX, input channels of a compressed node
     int unsigned num_mems;  // memories
     int unsigned num_groups;  // BIST groups
     int unsigned mems_per_group;  // memories per group
@@ -38,6 +39,7 @@ package sw_pkg;
       bus_width: 32,
       num_nodes: 48,
       max_chains: 64,
+      max_channels: 8,
       num_mems: 256,
       num_groups: 8,
       mems_per_group: 32,
@@ -62,6 +64,7 @@ package sw_pkg;
       bus_width: 8,
       num_nodes: 6,
       max_chains: 32,
+      max_channels: 4,
       num_mems: 32,
       num_groups: 2,
       mems_per_group: 16,
@@ -327,6 +330,12 @@ package sw_pkg;
     return (2 * SW_WINDOW_BUDGET + beat_fifo_depth + sw_credit_loop(tree_levels) +
             sw_frame_min(bus_width) - 1) / sw_frame_min(bus_width) + 3;
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Decompressor ring tables
+  // --------------------------------------------------------------------------
+
+  `include "sw_ring_tables.svh"
 
   // --------------------------------------------------------------------------
   // CRC helpers

@@ -9,6 +9,7 @@
 localparam int unsigned W           = SW_CFG.bus_width;
 localparam int unsigned NODES       = SW_CFG.num_nodes;
 localparam int unsigned CHAINS      = SW_CFG.max_chains;
+localparam int unsigned CH_MAX      = SW_CFG.max_channels;
 localparam int unsigned MEMS        = SW_CFG.num_mems;
 localparam int unsigned GROUPS      = SW_CFG.num_groups;
 localparam int unsigned FUSE_WORDS  = SW_CFG.fuse_bits / 64;
@@ -61,11 +62,17 @@ typedef struct packed {
   logic [sw_pkg::SW_COUNT_W-1:0]        limit;
 } bank_t;
 
+// Mode: compare and compress select stream, compare, compressed stream or
+// compressed compare. channels and qlog are used only with compress set.
 typedef struct packed {
   logic                enable;
   logic                compare;
+  logic                compress;
+  logic [3:0]          channels;
+  logic [1:0]          qlog;
   logic [CCOUNT_W-1:0] count;
   logic [PHASE_W-1:0]  offset;
+  logic [CHAINS-1:0]   xmask;
 } nmap_t;
 
 // ----------------------------------------------------------------------------

@@ -53,6 +53,20 @@ def candidates(path):
     return rows
 
 
+def added_lines(path, since):
+    """Line numbers of path that were added or changed after commit since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    if not diff and subprocess.run(["git", "cat-file", "-e", f"{since}:{path}"],
+                                   capture_output=True).returncode != 0:
+        return None
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def shuf(lines, seed):
     source = subprocess.run(["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{seed}",
                              "-nosalt"], input=b"\0" * 65536, capture_output=True, check=True)
@@ -72,6 +86,7 @@ def main():
     parser.add_argument("--control", type=int, help="control rows to add, default half of --count")
     parser.add_argument("--data", type=int, help="data rows to add, default half of --count")
     parser.add_argument("--seed", default="soapwort")
+    parser.add_argument("--since", help="draw only lines added after this commit")
     args = parser.parse_args()
     wanted = {"control": args.control if args.control is not None else args.count // 2,
               "data": args.data if args.data is not None else args.count // 2}
@@ -85,8 +100,11 @@ def main():
     pools = {"control": [], "data": []}
     for unit, test, *files in units:
         for path in files:
+            fresh = added_lines(path, args.since) if args.since else None
             for number, text, name, pattern, replacement in candidates(path):
                 if (path, str(number)) in taken:
+                    continue
+                if args.since and fresh is not None and number not in fresh:
                     continue
                 kind = "control" if CONTROL.search(text) else "data"
                 pools[kind].append("\t".join([unit, test, path, str(number), name]))

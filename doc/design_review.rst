@@ -440,3 +440,67 @@ showed against the first text.
      - Low
      - Fixed by RP-5, as a pass no longer reads past the next header.
      - Fuse unit testbench
+
+6 Scan Compression Review
+=========================
+
+The plan for scan decompressors and compactors in the nodes was reviewed
+before its specification was written, by one reviewer who had no part in it
+and read the requirements, the plan and the interface specification as built.
+The reviewer worked cases by hand. The ring's behaviour across overruns,
+skipped packets, failed and adopted frames, reset and bank switches, the slot
+layout, the register space and the width of a response window entry held.
+Each row is a fault that the review showed, with its fix in the specification
+(sections 4.4, 5, 8.6, 9 and 13) and its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RC-1
+     - The command that ends packet L - 1 also carries the capture. An
+       uncompressed node shifts two cycles later and raises ``capture_req``
+       one cycle after that. A compressed node with one more register stage
+       would shift in the cycle of its own request, so its core captures one
+       shift short, its compactor samples the previous shift's ``scan_out``
+       and a fail of the last shift is committed in the next pattern or lost
+     - High
+     - No stage is added to one mode alone. The ring's term comes from its
+       state flops and only a few channel bits follow the slot assembly, so
+       the decompressor fits in stage 1. Every latency is the same in every
+       mode.
+     - ``compress_capture`` on both builds, the node's timing assertions,
+       and the bounded proof ``node_modes`` in ``make formal``
+   * - RC-2
+     - The error fields were three bits with codes 1 to 6 in use, so a new
+       code 8 would read as 0 with VALID clear. A map written without the
+       new fields leaves m at zero and would fail a channel count rule
+     - Medium
+     - Rules 7 and 8 apply only with COMPRESS set, zeros in the new fields
+       mean the old behaviour, and the error fields are four bits wide.
+     - Scheduler unit testbench cases for codes 7 and 8, and every
+       earlier test unchanged
+   * - RC-3
+     - A node in compare mode in one bank and compressed compare in the
+       other fails on output 1 in one pattern and on chain 1 in the next.
+       One counter per index reads 2 with no way to split it, and a log entry
+       does not say which kind of vector it holds
+     - Medium
+     - Output fails have CH_MAX counters of their own, and every log entry
+       has the OUTPUTS bit.
+     - ``compress_alternate`` on both builds
+   * - RC-4
+     - Node 0 shifts back to back in bank 0, so a bank is always in use,
+       and node 5 joins through bank 1 with a chain that captures X. An
+       X-mask outside the banks could not be written, so the X reached the
+       compacted output and the egress
+     - Medium
+     - The X-mask is a bank register of each node, under the bank's own
+       write and in-use rules.
+     - ``compress_xmask_join`` on both builds, with a chain driving X in
+       the four-state simulator

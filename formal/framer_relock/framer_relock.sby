@@ -63,6 +63,7 @@ cover_payload: cutpoint w:u_framer.trk_crc_ok
 [files]
 ../../rtl/sw_pkg.sv
 ../../rtl/sw_types.svh
+../../rtl/sw_ring_tables.svh
 ../sw_build_pkg_formal.sv
 ../../rtl/framer/sw_crc32c.sv
 ../../rtl/framer/sw_delin.sv

@@ -32,6 +32,8 @@ module sw_slot_sched #(
   localparam int unsigned PHASE_W = $clog2(CFG.packet_max);
   localparam int unsigned PLEN_W = PHASE_W + 1;
   localparam int unsigned CCOUNT_W = $clog2(CFG.max_chains) + 1;
+  localparam int unsigned CHAINS = CFG.max_chains;
+  localparam int unsigned CH_MAX = CFG.max_channels;
   localparam int unsigned FIELD_W = 13;
   localparam int unsigned NCOUNT_W = 7;
   localparam int unsigned SLOT_W = FIELD_W + 2;
@@ -43,18 +45,21 @@ module sw_slot_sched #(
   localparam logic [11:0] OFF_L = 12'h004;
   localparam logic [11:0] OFF_LIMIT = 12'h008;
   localparam logic [11:0] OFF_NODE_MAP = 12'h100;
+  localparam logic [11:0] OFF_XMASK = 12'h200;
   localparam logic [11:0] OFF_BANK_CTRL = 12'h800;
   localparam logic [11:0] OFF_BANK_STATUS = 12'h804;
   localparam logic [7:0] WINDOW = 8'h01;
 
-  typedef enum logic [2:0] {
-    ERR_NONE = 3'd0,
-    ERR_PLEN = 3'd1,
-    ERR_PATLEN = 3'd2,
-    ERR_COUNT = 3'd3,
-    ERR_SLOT = 3'd4,
-    ERR_OVERLAP = 3'd5,
-    ERR_CHAIN = 3'd6
+  typedef enum logic [3:0] {
+    ERR_NONE     = 4'd0,
+    ERR_PLEN     = 4'd1,
+    ERR_PATLEN   = 4'd2,
+    ERR_COUNT    = 4'd3,
+    ERR_SLOT     = 4'd4,
+    ERR_OVERLAP  = 4'd5,
+    ERR_CHAIN    = 4'd6,
+    ERR_CHANNELS = 4'd7,
+    ERR_OUTPUTS  = 4'd8
   } err_e;
 
   typedef enum logic [1:0] {
@@ -66,6 +71,9 @@ module sw_slot_sched #(
   typedef struct packed {
     logic                enable;
     logic                compare;
+    logic                compress;
+    logic [3:0]          channels;
+    logic [1:0]          qlog;
     logic [NCOUNT_W-1:0] count;
     logic [FIELD_W-1:0]  offset;
   } map_reg_t;
@@ -78,6 +86,7 @@ module sw_slot_sched #(
   logic     [       1:0][SW_PATLEN_W-1:0] reg_l;
   logic     [       1:0][ SW_COUNT_W-1:0] reg_limit;
   map_reg_t [       1:0][      NODES-1:0] reg_map;
+  logic     [       1:0][      NODES-1:0][ CHAINS-1:0] reg_xmask;
   logic     [       1:0]                  valid;
   logic     [       1:0]                  busy;
   logic     [       1:0]                  stale;
@@ -98,11 +107,17 @@ module sw_slot_sched #(
   logic                                   is_l;
   logic                                   is_limit;
   logic                                   is_map;
+  logic                                   is_xmask;
   logic                                   is_ctrl;
   logic                                   is_status;
   logic     [       7:0]                  map_index;
   logic     [NODE_W-1:0]                  map_node;
   map_reg_t                               map_old;
+  logic     [       5:0]                  xmask_index;
+  logic     [NODE_W-1:0]                  xmask_node;
+  logic                                   xmask_half;
+  logic     [CHAINS-1:0]                  xmask_cur;
+  logic     [      63:0]                  xmask_old;
   logic                                   mapped;
   logic     [      31:0]                  mask;
   logic     [      31:0]                  rdata;
@@ -122,6 +137,9 @@ module sw_slot_sched #(
   assign local_off = offset[9:0];
   assign map_index = 8'(local_off[9:2] - OFF_NODE_MAP[9:2]);
   assign map_node  = NODE_W'(map_index);
+  assign xmask_index = local_off[8:3];
+  assign xmask_node  = NODE_W'(xmask_index);
+  assign xmask_half  = local_off[2];
 
   always_comb begin
     is_p = in_bank && (local_off == OFF_P[9:0]);
@@ -129,9 +147,12 @@ module sw_slot_sched #(
     is_limit = in_bank && (local_off == OFF_LIMIT[9:0]);
     is_map    = in_bank && (local_off[9:8] == OFF_NODE_MAP[9:8]) && (local_off[1:0] == 2'b00) &&
         (map_index < 8'(NODES));
+    is_xmask = in_bank && (local_off[9] == OFF_XMASK[9]) && (local_off[1:0] == 2'b00) &&
+        (xmask_index < 6'(NODES));
     is_ctrl = (offset == OFF_BANK_CTRL);
     is_status = (offset == OFF_BANK_STATUS);
-    mapped = (offset[1:0] == 2'b00) && (is_p || is_l || is_limit || is_map || is_ctrl || is_status);
+    mapped = (offset[1:0] == 2'b00) &&
+        (is_p || is_l || is_limit || is_map || is_xmask || is_ctrl || is_status);
   end
 
   always_comb begin
@@ -147,6 +168,17 @@ module sw_slot_sched #(
     end
   end
 
+  // Chains above CHAINS read as zero, which leaves XMASK_HI empty in the
+  // small build
+  always_comb begin
+    xmask_cur = '0;
+    for (int n = 0; n < NODES; n++) begin
+      if (xmask_node == NODE_W'(n)) xmask_cur = reg_xmask[req_bank][n];
+    end
+  end
+
+  assign xmask_old = 64'(xmask_cur);
+
   always_comb begin
     old = '0;
     if (is_p) old = 32'(reg_p[req_bank]);
@@ -155,9 +187,13 @@ module sw_slot_sched #(
     if (is_map) begin
       old[FIELD_W-1:0] = map_old.offset;
       old[22:16]       = map_old.count;
+      old[23]          = map_old.compress;
+      old[27:24]       = map_old.channels;
+      old[29:28]       = map_old.qlog;
       old[30]          = map_old.compare;
       old[31]          = map_old.enable;
     end
+    if (is_xmask) old = xmask_half ? xmask_old[63:32] : xmask_old[31:0];
   end
 
   always_comb begin
@@ -167,8 +203,8 @@ module sw_slot_sched #(
       rdata[1:0]   = valid;
       rdata[3:2]   = busy;
       rdata[5:4]   = in_use;
-      rdata[10:8]  = err[0];
-      rdata[14:12] = err[1];
+      rdata[11:8]  = err[0];
+      rdata[15:12] = err[1];
       rdata[21:16] = 6'(err_node[0]);
       rdata[29:24] = 6'(err_node[1]);
     end
@@ -231,9 +267,25 @@ module sw_slot_sched #(
       if (is_limit) reg_limit[req_bank] <= wval[SW_COUNT_W-1:0];
       if (is_map) begin
         reg_map[req_bank][map_node].offset  <= wval[FIELD_W-1:0];
-        reg_map[req_bank][map_node].count   <= wval[22:16];
-        reg_map[req_bank][map_node].compare <= wval[30];
-        reg_map[req_bank][map_node].enable  <= wval[31];
+        reg_map[req_bank][map_node].count    <= wval[22:16];
+        reg_map[req_bank][map_node].compress <= wval[23];
+        reg_map[req_bank][map_node].channels <= wval[27:24];
+        reg_map[req_bank][map_node].qlog     <= wval[29:28];
+        reg_map[req_bank][map_node].compare  <= wval[30];
+        reg_map[req_bank][map_node].enable   <= wval[31];
+      end
+    end
+  end
+
+  // The X-masks take the write data by byte enable instead of through the
+  // read mux, which keeps their wide fan-out off the address decode path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_xmask <= '0;
+    end else if (bank_write && is_xmask) begin
+      for (int c = 0; c < CHAINS; c++) begin
+        if (((c >= 32) == xmask_half) && cfg_req.strb[(c%32)/8])
+          reg_xmask[req_bank][xmask_node][c] <= cfg_req.wdata[c%32];
       end
     end
   end
@@ -251,10 +303,14 @@ module sw_slot_sched #(
   logic    [   NODES-1:0]              slot_used;
   logic    [   NODES-1:0][ SLOT_W-1:0] slot_end;
   logic    [   NODES-1:0][FIELD_W-1:0] slot_start;
+  logic    [   NODES-1:0]              slot_channels_bad;
+  logic    [   NODES-1:0]              slot_outputs_bad;
   logic    [  SLOT_W-1:0]              own_end;
   logic                                own_enable;
   logic    [NCOUNT_W-1:0]              own_count;
   logic    [ FIELD_W-1:0]              own_offset;
+  logic                                own_channels_bad;
+  logic                                own_outputs_bad;
   logic                                own_len_ok;
   logic                                bank_rules_ok;
   err_e                                bank_code;
@@ -272,21 +328,46 @@ module sw_slot_sched #(
     else bank_code = ERR_NONE;
   end
 
-  // Slots of every node, for the overlap test of one node per cycle. They are
-  // registered to keep the adders off that test. A bank is never written
-  // while it is validated, and the node pass starts LEN_WAIT cycles after
-  // vbank is set, so the registers are current when they are read.
+  map_reg_t [NODES-1:0] vmap;
+
+  assign vmap = reg_map[vbank];
+
+  // Slot width S of the entry's mode
+  function automatic logic [SLOT_W-1:0] slot_width(logic compress, logic compare,
+                                                   logic [3:0] channels, logic [1:0] qlog,
+                                                   logic [NCOUNT_W-1:0] count);
+    logic [4:0] outputs;
+    outputs = 5'd1 << qlog;
+    unique case ({compress, compare})
+      2'b00:   slot_width = SLOT_W'(count);
+      2'b01:   slot_width = SLOT_W'(count) + SLOT_W'({count, 1'b0});
+      2'b10:   slot_width = (5'(channels) > outputs) ? SLOT_W'(channels) : SLOT_W'(outputs);
+      default: slot_width = SLOT_W'(channels) + SLOT_W'({outputs, 1'b0});
+    endcase
+  endfunction
+
+  // Slots and compression rules of every node, for the tests of one node per
+  // cycle. They are registered to keep the adders off those tests. A bank is
+  // never written while it is validated, and the node pass starts LEN_WAIT
+  // cycles after vbank is set, so the registers are current when they are
+  // read. A compressed slot is never empty, whatever the chain count.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_used  <= '0;
-      slot_start <= '0;
-      slot_end   <= '0;
+      slot_used         <= '0;
+      slot_start        <= '0;
+      slot_end          <= '0;
+      slot_channels_bad <= '0;
+      slot_outputs_bad  <= '0;
     end else begin
       for (int n = 0; n < NODES; n++) begin
-        slot_used[n] <= reg_map[vbank][n].enable && (reg_map[vbank][n].count != '0);
-        slot_start[n] <= reg_map[vbank][n].offset;
-        slot_end[n]   <= SLOT_W'(reg_map[vbank][n].offset) + SLOT_W'(reg_map[vbank][n].count) +
-            (reg_map[vbank][n].compare ? SLOT_W'({reg_map[vbank][n].count, 1'b0}) : '0);
+        slot_used[n] <= vmap[n].enable && (vmap[n].compress || (vmap[n].count != '0));
+        slot_start[n] <= vmap[n].offset;
+        slot_end[n] <= SLOT_W'(vmap[n].offset) + slot_width(
+            vmap[n].compress, vmap[n].compare, vmap[n].channels, vmap[n].qlog, vmap[n].count);
+        slot_channels_bad[n] <= vmap[n].compress &&
+            ((vmap[n].channels == '0) || (32'(vmap[n].channels) > CH_MAX));
+        slot_outputs_bad[n] <= vmap[n].compress &&
+            (((32'd1 << vmap[n].qlog) > CH_MAX) || ((NCOUNT_W'(1) << vmap[n].qlog) > vmap[n].count));
       end
     end
   end
@@ -301,21 +382,27 @@ module sw_slot_sched #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_enable <= 1'b0;
-      own_count  <= '0;
-      own_offset <= '0;
-      own_end    <= '0;
+      own_enable       <= 1'b0;
+      own_count        <= '0;
+      own_offset       <= '0;
+      own_end          <= '0;
+      own_channels_bad <= 1'b0;
+      own_outputs_bad  <= 1'b0;
     end else begin
-      own_enable <= 1'b0;
-      own_count  <= '0;
-      own_offset <= '0;
-      own_end    <= '0;
+      own_enable       <= 1'b0;
+      own_count        <= '0;
+      own_offset       <= '0;
+      own_end          <= '0;
+      own_channels_bad <= 1'b0;
+      own_outputs_bad  <= 1'b0;
       for (int n = 0; n < NODES; n++) begin
         if (pick_node == NODE_W'(n)) begin
-          own_enable <= reg_map[vbank][n].enable;
-          own_count  <= reg_map[vbank][n].count;
-          own_offset <= slot_start[n];
-          own_end    <= slot_end[n];
+          own_enable       <= reg_map[vbank][n].enable;
+          own_count        <= reg_map[vbank][n].count;
+          own_offset       <= slot_start[n];
+          own_end          <= slot_end[n];
+          own_channels_bad <= slot_channels_bad[n];
+          own_outputs_bad  <= slot_outputs_bad[n];
         end
       end
     end
@@ -338,6 +425,8 @@ module sw_slot_sched #(
     node_code = ERR_NONE;
     if (own_enable) begin
       if ((own_count == '0) || (own_count > NCOUNT_W'(CFG.max_chains))) node_code = ERR_COUNT;
+      else if (own_channels_bad) node_code = ERR_CHANNELS;
+      else if (own_outputs_bad) node_code = ERR_OUTPUTS;
       else if (own_end > SLOT_W'(reg_p[vbank])) node_code = ERR_SLOT;
       else if (|others_hit) node_code = ERR_OVERLAP;
       else if (!own_len_ok) node_code = ERR_CHAIN;
@@ -446,11 +535,15 @@ module sw_slot_sched #(
       bank[b].patlen = reg_l[b];
       bank[b].limit  = reg_limit[b];
       for (int n = 0; n < NODES; n++) begin
-        nmap[b][n]         = '0;
-        nmap[b][n].enable  = reg_map[b][n].enable;
-        nmap[b][n].compare = reg_map[b][n].compare;
-        nmap[b][n].count   = CCOUNT_W'(reg_map[b][n].count);
-        nmap[b][n].offset  = PHASE_W'(reg_map[b][n].offset);
+        nmap[b][n]          = '0;
+        nmap[b][n].enable   = reg_map[b][n].enable;
+        nmap[b][n].compare  = reg_map[b][n].compare;
+        nmap[b][n].compress = reg_map[b][n].compress;
+        nmap[b][n].channels = reg_map[b][n].channels;
+        nmap[b][n].qlog     = reg_map[b][n].qlog;
+        nmap[b][n].count    = CCOUNT_W'(reg_map[b][n].count);
+        nmap[b][n].offset   = PHASE_W'(reg_map[b][n].offset);
+        nmap[b][n].xmask    = reg_xmask[b][n];
       end
     end
   end
@@ -475,6 +568,39 @@ module sw_slot_sched #(
   a_validation_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
     vstate == V_NODES |-> vnode < NODE_W'(NODES));
+
+  // Rules 4, 7 and 8 in every valid bank, from the registers themselves
+  logic [1:0] valid_compress_broken;
+  logic [1:0] valid_slot_outside;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      valid_compress_broken[b] = 1'b0;
+      valid_slot_outside[b]    = 1'b0;
+      for (int n = 0; n < NODES; n++) begin
+        if (reg_map[b][n].enable && reg_map[b][n].compress &&
+            ((reg_map[b][n].channels == '0) || (32'(reg_map[b][n].channels) > CH_MAX) ||
+             ((32'd1 << reg_map[b][n].qlog) > CH_MAX) ||
+             ((32'd1 << reg_map[b][n].qlog) > 32'(reg_map[b][n].count))))
+          valid_compress_broken[b] = 1'b1;
+        if (reg_map[b][n].enable &&
+            (SLOT_W'(reg_map[b][n].offset) + slot_width(
+                 reg_map[b][n].compress, reg_map[b][n].compare, reg_map[b][n].channels,
+                 reg_map[b][n].qlog, reg_map[b][n].count) > SLOT_W'(reg_p[b])))
+          valid_slot_outside[b] = 1'b1;
+      end
+    end
+  end
+
+  a_valid_compress_rules :
+  assert property (@(posedge clk) disable iff (!rst_n) !(valid[0] && valid_compress_broken[0]) &&
+                                                        !(valid[1] && valid_compress_broken[1]));
+  a_valid_slots_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) !(valid[0] && valid_slot_outside[0]) &&
+                                                        !(valid[1] && valid_slot_outside[1]));
+  a_err_code_defined :
+  assert property (@(posedge clk) disable iff (!rst_n) err[0] <= ERR_OUTPUTS &&
+                                                        err[1] <= ERR_OUTPUTS);
   a_lencheck_result_known :
   assert property (@(posedge clk) disable iff (!rst_n)
     vstate == V_LEN && wait_count == WAIT_W'(LEN_WAIT) |-> !$isunknown(

@@ -9,6 +9,7 @@ module tb_sched;
   localparam sw_cfg_t CFG = sw_build_pkg::SW_CFG;
   localparam int NODES = CFG.num_nodes;
   localparam int C_MAX = CFG.max_chains;
+  localparam int CH_MAX = CFG.max_channels;
   localparam int W = CFG.bus_width;
   localparam int P_MAX = CFG.packet_max;
   localparam int LEN_WAIT = C_MAX + 4;
@@ -24,16 +25,20 @@ module tb_sched;
   localparam int REG_L = 'h004;
   localparam int REG_LIMIT = 'h008;
   localparam int REG_MAP = 'h100;
+  localparam int REG_XMASK = 'h200;
   localparam int REG_CTRL = 'h800;
   localparam int REG_STATUS = 'h804;
 
   // Offsets in the window that hold no register, or are misaligned
-  localparam int UNMAPPED[6] = '{'h00C, 'h002, 'h401, 'h100 + 4 * NODES, 'h808, 'h0F0};
+  localparam int UNMAPPED[9] = '{
+      'h00C, 'h002, 'h401, 'h100 + 4 * NODES, 'h808, 'h0F0, 'h200 + 8 * NODES, 'h206, 'h7FC
+  };
 
   localparam logic [31:0] MASK_P = 32'h0000_1FFF;
   localparam logic [31:0] MASK_L = 32'h0000_FFFF;
   localparam logic [31:0] MASK_LIMIT = 32'h0000_0FFF;
-  localparam logic [31:0] MASK_MAP = 32'hC07F_1FFF;
+  localparam logic [31:0] MASK_MAP = 32'hFFFF_1FFF;
+  localparam logic [63:0] MASK_CHAINS = (C_MAX >= 64) ? '1 : (64'd1 << C_MAX) - 1;
 
   // Error codes
   localparam int ERR_NONE = 0;
@@ -43,6 +48,9 @@ module tb_sched;
   localparam int ERR_SLOT = 4;
   localparam int ERR_OVERLAP = 5;
   localparam int ERR_CHAIN = 6;
+  localparam int ERR_CHANNELS = 7;
+  localparam int ERR_OUTPUTS = 8;
+  localparam int CODES = 9;
 
   typedef sw_build_pkg::bank_t bank_t;
   typedef sw_build_pkg::nmap_t nmap_t;
@@ -100,6 +108,7 @@ module tb_sched;
   logic [31:0] reg_l     [2];
   logic [31:0] reg_limit [2];
   logic [31:0] reg_map   [2][NODES];
+  logic [63:0] reg_xmask [2][NODES];
   bit          model_valid[2];
   bit          result_known[2];
   int          model_err [2];
@@ -118,7 +127,7 @@ module tb_sched;
   int          passed;
   int          failed;
   int          worst_busy;
-  int          code_count[7];
+  int          code_count[CODES];
 
   function automatic void error(string text);
     if (errors < 10) $display("ERROR at cycle %0d: %s", cycle_count, text);
@@ -132,10 +141,20 @@ module tb_sched;
     return int'((word >> low) & ((32'd1 << width) - 1));
   endfunction
 
+  // Slot width S of the four modes, with m = M and q = 2^Q
   function automatic int slot_width(logic [31:0] map);
     int count;
+    int m;
+    int q;
     count = field(map, 16, 7);
-    return map[30] ? 3 * count : count;
+    m     = field(map, 24, 4);
+    q     = 1 << field(map, 28, 2);
+    case ({map[23], map[30]})
+      2'b00:   return count;
+      2'b01:   return 3 * count;
+      2'b10:   return (m > q) ? m : q;
+      default: return m + 2 * q;
+    endcase
   endfunction
 
   // Longest chain of a node among its first count chains
@@ -176,6 +195,20 @@ module tb_sched;
       if (count < 1 || count > C_MAX) begin
         code = ERR_COUNT;
         return;
+      end
+      if (reg_map[b][n][23]) begin
+        int m;
+        int q;
+        m = field(reg_map[b][n], 24, 4);
+        q = 1 << field(reg_map[b][n], 28, 2);
+        if (m < 1 || m > CH_MAX) begin
+          code = ERR_CHANNELS;
+          return;
+        end
+        if (q > CH_MAX || q > count) begin
+          code = ERR_OUTPUTS;
+          return;
+        end
       end
       if (offset + width > p) begin
         code = ERR_SLOT;
@@ -333,17 +366,31 @@ module tb_sched;
     if (err !== refuse)
       error($sformatf("write of bank %0d offset %h: err %b, expected %b", b, offset, err, refuse));
     if (refuse) return;
-    case (offset)
-      REG_P:     reg_p[b] = strobe(reg_p[b], data, strb) & MASK_P;
-      REG_L:     reg_l[b] = strobe(reg_l[b], data, strb) & MASK_L;
-      REG_LIMIT: reg_limit[b] = strobe(reg_limit[b], data, strb) & MASK_LIMIT;
-      default:   reg_map[b][(offset-REG_MAP)/4] = strobe(reg_map[b][(offset-REG_MAP)/4], data, strb) & MASK_MAP;
-    endcase
+    if (offset >= REG_XMASK) begin
+      int          n;
+      int          half;
+      logic [63:0] word;
+      n    = (offset - REG_XMASK) / 8;
+      half = (offset / 4) % 2;
+      word = reg_xmask[b][n];
+      word[32*half+:32] = strobe(word[32*half+:32], data, strb);
+      reg_xmask[b][n] = word & MASK_CHAINS;
+    end else begin
+      case (offset)
+        REG_P:     reg_p[b] = strobe(reg_p[b], data, strb) & MASK_P;
+        REG_L:     reg_l[b] = strobe(reg_l[b], data, strb) & MASK_L;
+        REG_LIMIT: reg_limit[b] = strobe(reg_limit[b], data, strb) & MASK_LIMIT;
+        default:
+        reg_map[b][(offset-REG_MAP)/4] = strobe(reg_map[b][(offset-REG_MAP)/4], data, strb) & MASK_MAP;
+      endcase
+    end
     model_valid[b]  = 1'b0;
     result_known[b] = 1'b0;
   endtask
 
   function automatic logic [31:0] expected_word(int b, int offset);
+    if (offset >= REG_XMASK)
+      return reg_xmask[b][(offset-REG_XMASK)/8][32*((offset/4)%2)+:32];
     case (offset)
       REG_P:     return reg_p[b];
       REG_L:     return reg_l[b];
@@ -378,7 +425,7 @@ module tb_sched;
       if (status[4+b] !== in_use[b]) error($sformatf("%s: IN_USE%0d %b", label, b, status[4+b]));
       if (result_known[b]) begin
         int code;
-        code = field(status, 8 + 4 * b, 3);
+        code = field(status, 8 + 4 * b, 4);
         if (code != model_err[b])
           error($sformatf("%s: ERR%0d %0d, expected %0d", label, b, code, model_err[b]));
         if (model_err[b] >= ERR_COUNT && field(status, 16 + 8 * b, 6) != model_node[b])
@@ -400,8 +447,14 @@ module tb_sched;
       if (nmap[b][n].enable !== reg_map[b][n][31] ||
           (reg_map[b][n][31] && (nmap[b][n].compare !== reg_map[b][n][30] ||
                                  nmap[b][n].count != field(reg_map[b][n], 16, 7) ||
-                                 nmap[b][n].offset != field(reg_map[b][n], 0, 13))))
+                                 nmap[b][n].offset != field(reg_map[b][n], 0, 13) ||
+                                 nmap[b][n].compress !== reg_map[b][n][23] ||
+                                 nmap[b][n].channels != field(reg_map[b][n], 24, 4) ||
+                                 nmap[b][n].qlog != field(reg_map[b][n], 28, 2))))
         error($sformatf("nmap[%0d][%0d] differs from NODE_MAP %h", b, n, reg_map[b][n]));
+      if (reg_map[b][n][31] && 64'(nmap[b][n].xmask) !== reg_xmask[b][n])
+        error($sformatf("nmap[%0d][%0d].xmask %h, expected %h", b, n, nmap[b][n].xmask,
+                        reg_xmask[b][n]));
     end
   endtask
 
@@ -476,11 +529,14 @@ module tb_sched;
     for (int n = 0; n < node_count; n++) begin
       if (maps[n] !== reg_map[b][n] || ($urandom() % 8) == 0)
         write_bank(b, REG_MAP + 4 * n, maps[n]);
+      if (($urandom() % 8) == 0)
+        write_bank(b, REG_XMASK + 8 * n + 4 * draw(0, 1), $urandom(), 4'($urandom()));
     end
   endtask
 
-  function automatic logic [31:0] map_word(bit enable, bit compare, int count, int offset);
-    return {enable, compare, 7'd0, 7'(count), 3'd0, 13'(offset)};
+  function automatic logic [31:0] map_word(bit enable, bit compare, int count, int offset,
+                                           bit compress = 1'b0, int m = 0, int qlog = 0);
+    return {enable, compare, 2'(qlog), 4'(m), compress, 7'(count), 3'd0, 13'(offset)};
   endfunction
 
   function automatic int draw(int low, int high);
@@ -512,7 +568,8 @@ module tb_sched;
       order[other] = swap;
     end
     for (int n = 0; n < node_count; n++)
-      maps[n] = map_word(1'b0, $urandom() % 2, draw(0, 127), draw(0, 8191));
+      maps[n] = map_word(1'b0, $urandom() % 2, draw(0, 127), draw(0, 8191), $urandom() % 2,
+                         draw(0, 15), draw(0, 3));
 
     offset = draw(0, 3);
     worst  = 0;
@@ -524,9 +581,24 @@ module tb_sched;
       n       = order[k];
       compare = ($urandom() % 3) == 0;
       count   = draw(1, (p > 8 * NODES) ? C_MAX : 4);
-      width   = compare ? 3 * count : count;
-      if (offset + width > p) break;
-      maps[n] = map_word(1'b1, compare, count, offset);
+
+      // Compressed entries within rules 7 and 8, the others with the
+      // compression fields left as noise
+      if (($urandom() % 3) == 0) begin
+        int m;
+        int qlog;
+        m    = draw(1, CH_MAX);
+        qlog = 0;
+        while (qlog < 3 && (2 << qlog) <= CH_MAX && (2 << qlog) <= count && $urandom() % 2) qlog++;
+        maps[n] = map_word(1'b1, compare, count, offset, 1'b1, m, qlog);
+      end else begin
+        maps[n] = map_word(1'b1, compare, count, offset, 1'b0, draw(0, 15), draw(0, 3));
+      end
+      width = slot_width(maps[n]);
+      if (offset + width > p) begin
+        maps[n][31] = 1'b0;
+        break;
+      end
       if (longest(n, count) > worst) worst = longest(n, count);
       offset += width + ((($urandom() % 3) == 0) ? draw(1, 5) : 0);
     end
@@ -534,7 +606,7 @@ module tb_sched;
     if (l == 0) l = 1;
 
     // One planted fault in most banks
-    fault = draw(0, 9);
+    fault = draw(0, 11);
     case (fault)
       1: p = ($urandom() % 2) ? W - 1 : draw(P_MAX + 1, 8191);
       2: l = 0;
@@ -564,6 +636,27 @@ module tb_sched;
         end
       end
       6: if (worst > 1) l = worst - draw(1, 3);
+      7: begin
+        int n;
+        n              = draw(0, NODES - 1);
+        maps[n][31]    = 1'b1;
+        maps[n][23]    = 1'b1;
+        if (field(maps[n], 16, 7) == 0 || field(maps[n], 16, 7) > C_MAX)
+          maps[n][22:16] = 7'(draw(1, C_MAX));
+        maps[n][27:24] = 4'(($urandom() % 2) ? 0 : draw(CH_MAX + 1, 15));
+      end
+      8: begin
+        int n;
+        n           = draw(0, NODES - 1);
+        maps[n][31] = 1'b1;
+        maps[n][23] = 1'b1;
+        if (field(maps[n], 16, 7) == 0 || field(maps[n], 16, 7) > C_MAX)
+          maps[n][22:16] = 7'(draw(1, C_MAX));
+        maps[n][27:24] = 4'(draw(1, CH_MAX));
+        while ((1 << field(maps[n], 28, 2)) <= CH_MAX && (1 << field(maps[n], 28, 2)) <=
+               field(maps[n], 16, 7) && maps[n][29:28] != 2'd3)
+          maps[n][29:28] = maps[n][29:28] + 2'd1;
+      end
       default: ;
     endcase
     if (l < 0) l = 0;
@@ -601,7 +694,10 @@ module tb_sched;
       reg_limit[b]    = '0;
       model_valid[b]  = 1'b0;
       result_known[b] = 1'b0;
-      for (int n = 0; n < node_count; n++) reg_map[b][n] = '0;
+      for (int n = 0; n < node_count; n++) begin
+        reg_map[b][n]   = '0;
+        reg_xmask[b][n] = '0;
+      end
     end
     cycle();
   endtask
@@ -634,7 +730,11 @@ module tb_sched;
       read_check(b, REG_P);
       read_check(b, REG_L);
       read_check(b, REG_LIMIT);
-      for (int n = 0; n < node_count; n++) read_check(b, REG_MAP + 4 * n);
+      for (int n = 0; n < node_count; n++) begin
+        read_check(b, REG_MAP + 4 * n);
+        read_check(b, REG_XMASK + 8 * n);
+        read_check(b, REG_XMASK + 8 * n + 4);
+      end
     end
     check_status("reset");
     bus(1'b0, REG_CTRL, '0, 4'h0, rdata, err);
@@ -647,12 +747,20 @@ module tb_sched;
       write_bank(b, REG_L, '1);
       write_bank(b, REG_LIMIT, '1);
       write_bank(b, REG_MAP + 4 * (NODES - 1), '1);
+      write_bank(b, REG_XMASK + 8 * (NODES - 1), '1);
+      write_bank(b, REG_XMASK + 8 * (NODES - 1) + 4, '1);
+      write_bank(b, REG_XMASK, 32'hA5C3_96F0, 4'b0101);
+      write_bank(b, REG_XMASK + 4, 32'h0F1E_2D3C, 4'b1010);
       write_bank(b, REG_L, 32'h1234_5678, 4'b0001);
       write_bank(b, REG_P, 32'h0000_0A00, 4'b0010);
       read_check(b, REG_P);
       read_check(b, REG_L);
       read_check(b, REG_LIMIT);
       read_check(b, REG_MAP + 4 * (NODES - 1));
+      for (int half = 0; half < 2; half++) begin
+        read_check(b, REG_XMASK + 8 * (NODES - 1) + 4 * half);
+        read_check(b, REG_XMASK + 4 * half);
+      end
     end
     bus(1'b1, REG_STATUS, '1, 4'hF, rdata, err);
     if (err !== 1'b1) error("write of BANK_STATUS accepted");
@@ -834,6 +942,222 @@ module tb_sched;
     verdict("commit while the other bank validates");
   endtask
 
+  // ==========================================================================
+  // Compressed modes and X-masks
+  // ==========================================================================
+
+  task automatic directed_compress();
+    logic [31:0] maps  [NODES];
+    logic [31:0] status;
+    logic [31:0] rdata;
+    bit          err;
+    int          top_q;
+    int          p;
+
+    for (int n = 0; n < node_count; n++) for (int c = 0; c < chain_count; c++) chain_len[n][c] = 10;
+    top_q = 0;
+    while ((2 << top_q) <= CH_MAX) top_q++;
+
+    // Compression fields with COMPRESS clear
+    clear_maps(maps);
+    maps[0] = map_word(1'b1, 1'b1, 3, 0, 1'b0, 15, 3);
+    maps[1] = map_word(1'b1, 1'b0, 1, 9, 1'b0, 0, 3);
+    maps[NODES-1] = map_word(1'b1, 1'b0, 2, 10, 1'b0, CH_MAX + 1, 2);
+    directed_bank("fields with COMPRESS clear, touching slots", 0, W + 8, 10, maps, ERR_NONE);
+    maps[1] = map_word(1'b1, 1'b0, 1, 8, 1'b0, 0, 3);
+    directed_bank("fields with COMPRESS clear, overlap by the compare width", 0, W + 8, 10, maps,
+                  ERR_OVERLAP, 0);
+    maps[1] = map_word(1'b1, 1'b0, 1, 9, 1'b0, 0, 3);
+    maps[NODES-1] = map_word(1'b1, 1'b0, 2, W + 7, 1'b0, 1, 0);
+    directed_bank("fields with COMPRESS clear, stream slot beyond P", 0, W + 8, 10, maps, ERR_SLOT,
+                  NODES - 1);
+    maps[NODES-1] = map_word(1'b1, 1'b0, 2, 10, 1'b0, 1, 0);
+    maps[0]       = map_word(1'b1, 1'b1, 0, 0, 1'b0, 0, 0);
+    directed_bank("fields with COMPRESS clear, count zero", 0, W + 8, 10, maps, ERR_COUNT, 0);
+
+    // Rule 7
+    clear_maps(maps);
+    maps[1] = map_word(1'b1, 1'b0, C_MAX, 0, 1'b1, 1, 0);
+    directed_bank("M = 1", 1, P_MAX, 10, maps, ERR_NONE);
+    maps[1] = map_word(1'b1, 1'b1, C_MAX, 0, 1'b1, CH_MAX, top_q);
+    directed_bank("M = CH_MAX, q = CH_MAX", 1, P_MAX, 10, maps, ERR_NONE);
+    maps[1] = map_word(1'b1, 1'b0, C_MAX, 0, 1'b1, 0, 0);
+    directed_bank("M = 0", 1, P_MAX, 10, maps, ERR_CHANNELS, 1);
+    maps[1] = map_word(1'b1, 1'b1, C_MAX, 0, 1'b1, CH_MAX + 1, 0);
+    directed_bank("M = CH_MAX + 1", 1, P_MAX, 10, maps, ERR_CHANNELS, 1);
+    maps[1] = map_word(1'b1, 1'b0, C_MAX, 0, 1'b1, 15, 0);
+    directed_bank("M = 15", 1, P_MAX, 10, maps, ERR_CHANNELS, 1);
+
+    // Rule 8
+    maps[1] = map_word(1'b1, 1'b0, 1, 0, 1'b1, 1, 1);
+    directed_bank("q = 2 above n = 1", 1, P_MAX, 10, maps, ERR_OUTPUTS, 1);
+    maps[1] = map_word(1'b1, 1'b0, CH_MAX - 1, 0, 1'b1, 2, top_q);
+    directed_bank("q = CH_MAX above n = CH_MAX - 1", 1, P_MAX, 10, maps, ERR_OUTPUTS, 1);
+    maps[1] = map_word(1'b1, 1'b1, CH_MAX, 0, 1'b1, 2, top_q);
+    directed_bank("q = CH_MAX at n = CH_MAX", 1, P_MAX, 10, maps, ERR_NONE);
+    maps[1] = map_word(1'b1, 1'b0, C_MAX, 0, 1'b1, 2, 3);
+    directed_bank("q = 8 at n = C_MAX", 1, P_MAX, 10, maps, (CH_MAX < 8) ? ERR_OUTPUTS : ERR_NONE,
+                  1);
+    maps[1] = map_word(1'b1, 1'b1, 8, 0, 1'b1, CH_MAX, 3);
+    directed_bank("q = 8 at n = 8", 1, P_MAX, 10, maps, (CH_MAX < 8) ? ERR_OUTPUTS : ERR_NONE, 1);
+
+    // Rule order around rules 7 and 8
+    maps[1] = map_word(1'b1, 1'b0, 0, 0, 1'b1, 0, 3);
+    directed_bank("count error ahead of rules 7 and 8", 1, P_MAX, 10, maps, ERR_COUNT, 1);
+    maps[1] = map_word(1'b1, 1'b0, 1, 0, 1'b1, 0, 3);
+    directed_bank("rule 7 ahead of rule 8", 1, P_MAX, 10, maps, ERR_CHANNELS, 1);
+    maps[1] = map_word(1'b1, 1'b1, 1, P_MAX - 1, 1'b1, 1, 1);
+    directed_bank("rule 8 ahead of rule 4", 1, P_MAX, 10, maps, ERR_OUTPUTS, 1);
+    maps[1] = map_word(1'b1, 1'b1, 1, P_MAX - 1, 1'b1, 0, 0);
+    directed_bank("rule 7 ahead of rule 4", 1, P_MAX, 10, maps, ERR_CHANNELS, 1);
+    maps[1] = map_word(1'b1, 1'b0, 2, 0, 1'b1, 1, 0);
+    maps[0] = map_word(1'b1, 1'b0, 2, 0, 1'b0, 0, 0);
+    maps[NODES-1] = map_word(1'b1, 1'b0, 1, 40, 1'b1, 0, 0);
+    directed_bank("overlap at a lower node ahead of rule 7 at a higher node", 1, P_MAX, 10, maps,
+                  ERR_OVERLAP, 0);
+    maps[0] = map_word(1'b1, 1'b0, 2, 2, 1'b0, 0, 0);
+    directed_bank("rule 7 at the last node", 1, P_MAX, 10, maps, ERR_CHANNELS, NODES - 1);
+    maps[0] = map_word(1'b1, 1'b0, 1, 2, 1'b1, 1, 1);
+    directed_bank("rule 8 at a lower node ahead of rule 7", 1, P_MAX, 10, maps, ERR_OUTPUTS, 0);
+    maps[0] = map_word(1'b1, 1'b0, 1, 2, 1'b1, 1, 0);
+    maps[NODES-1] = map_word(1'b1, 1'b0, 1, 40, 1'b0, 0, 0);
+    maps[2] = map_word(1'b1, 1'b0, 5, 60, 1'b1, 1, 0);
+    chain_len[2][4] = 11;
+    directed_bank("length error of a compressed node", 1, P_MAX, 10, maps, ERR_CHAIN, 2);
+    chain_len[2][4] = 10;
+
+    // Compressed stream slot, max(m, q), at the end of the packet
+    clear_maps(maps);
+    maps[0] = map_word(1'b1, 1'b0, C_MAX, W - CH_MAX, 1'b1, CH_MAX, 0);
+    directed_bank("compressed stream m > q ending at P", 0, W, 10, maps, ERR_NONE);
+    maps[0] = map_word(1'b1, 1'b0, C_MAX, W - CH_MAX + 1, 1'b1, CH_MAX, 0);
+    directed_bank("compressed stream m > q one bit beyond P", 0, W, 10, maps, ERR_SLOT, 0);
+    maps[0] = map_word(1'b1, 1'b0, C_MAX, W - CH_MAX, 1'b1, 1, top_q);
+    directed_bank("compressed stream q > m ending at P", 0, W, 10, maps, ERR_NONE);
+    maps[0] = map_word(1'b1, 1'b0, C_MAX, W - CH_MAX + 1, 1'b1, 1, top_q);
+    directed_bank("compressed stream q > m one bit beyond P", 0, W, 10, maps, ERR_SLOT, 0);
+
+    // Compressed compare slot, m + 2q, at the end of the packet
+    p = 3 * CH_MAX + 5;
+    if (p < W) p = W;
+    clear_maps(maps);
+    maps[NODES-1] = map_word(1'b1, 1'b1, C_MAX, p - 3 * CH_MAX, 1'b1, CH_MAX, top_q);
+    directed_bank("compressed compare ending at P", 0, p, 10, maps, ERR_NONE);
+    maps[NODES-1] = map_word(1'b1, 1'b1, C_MAX, p - 3 * CH_MAX + 1, 1'b1, CH_MAX, top_q);
+    directed_bank("compressed compare one bit beyond P", 0, p, 10, maps, ERR_SLOT, NODES - 1);
+    maps[NODES-1] = map_word(1'b1, 1'b1, 1, p - 3, 1'b1, 1, 0);
+    directed_bank("compressed compare with m = q = 1 ending at P", 0, p, 10, maps, ERR_NONE);
+    maps[NODES-1] = map_word(1'b1, 1'b1, 1, p - 2, 1'b1, 1, 0);
+    directed_bank("compressed compare with m = q = 1 one bit beyond P", 0, p, 10, maps, ERR_SLOT,
+                  NODES - 1);
+
+    // Overlap with compressed slots
+    clear_maps(maps);
+    maps[1] = map_word(1'b1, 1'b1, 4, 0, 1'b1, 2, 1);
+    maps[0] = map_word(1'b1, 1'b0, 2, 6, 1'b0, 0, 0);
+    directed_bank("stream slot touching a compressed compare slot", 1, W + 8, 10, maps, ERR_NONE);
+    maps[0] = map_word(1'b1, 1'b0, 2, 5, 1'b0, 0, 0);
+    directed_bank("stream slot inside a compressed compare slot", 1, W + 8, 10, maps, ERR_OVERLAP,
+                  0);
+    clear_maps(maps);
+    maps[1] = map_word(1'b1, 1'b0, 4, 10, 1'b1, 1, 2);
+    maps[0] = map_word(1'b1, 1'b0, 2, 14, 1'b0, 0, 0);
+    directed_bank("stream slot touching a compressed stream slot of width q", 1, W + 8, 10, maps,
+                  ERR_NONE);
+    maps[0] = map_word(1'b1, 1'b0, 2, 13, 1'b0, 0, 0);
+    directed_bank("stream slot inside a compressed stream slot of width q", 1, W + 8, 10, maps,
+                  ERR_OVERLAP, 0);
+    maps[1] = map_word(1'b1, 1'b0, 1, 10, 1'b1, 3, 0);
+    maps[0] = map_word(1'b1, 1'b0, 2, 8, 1'b0, 0, 0);
+    directed_bank("stream slot touching a compressed stream slot of width m", 1, W + 8, 10, maps,
+                  ERR_NONE);
+    maps[0] = map_word(1'b1, 1'b0, 2, 9, 1'b0, 0, 0);
+    directed_bank("stream slot overlapping a compressed stream slot of width m", 1, W + 8, 10,
+                  maps, ERR_OVERLAP, 0);
+    clear_maps(maps);
+    maps[0] = map_word(1'b1, 1'b1, 2, 0, 1'b1, 1, 1);
+    maps[2] = map_word(1'b1, 1'b1, 1, 5, 1'b1, 1, 0);
+    maps[NODES-1] = map_word(1'b1, 1'b0, 2, 8, 1'b1, 2, 1);
+    directed_bank("three compressed slots touching", 1, W + 8, 10, maps, ERR_NONE);
+    maps[NODES-1] = map_word(1'b1, 1'b0, 2, 7, 1'b1, 2, 1);
+    directed_bank("compressed compare overlapping a compressed stream slot", 1, W + 8, 10, maps,
+                  ERR_OVERLAP, 2);
+    clear_maps(maps);
+    maps[0] = map_word(1'b1, 1'b0, 4, 0, 1'b0, 0, 0);
+    maps[1] = map_word(1'b1, 1'b0, 0, 2, 1'b1, 2, 0);
+    directed_bank("stream slot over a compressed slot with count zero", 1, W + 8, 10, maps,
+                  ERR_OVERLAP, 0);
+
+    // Four-bit error fields of both banks
+    clear_maps(maps);
+    maps[0] = map_word(1'b1, 1'b0, 1, 0, 1'b1, 1, 1);
+    load_bank(0, W, 10, 0, maps);
+    maps[0] = map_word(1'b1, 1'b0, 1, 0, 1'b1, 0, 0);
+    load_bank(1, W, 10, 0, maps);
+    commit(2'b11, "codes 8 and 7 in one commit");
+    read_status(status);
+    if (status[11:8] !== 4'd8 || status[15:12] !== 4'd7 || status[1:0] !== 2'b00 ||
+        status[21:16] !== 6'd0 || status[29:24] !== 6'd0 || status[7:6] !== 2'b00 ||
+        status[23:22] !== 2'b00 || status[31:30] !== 2'b00)
+      error($sformatf("BANK_STATUS %h after codes 8 and 7, expected ERR0 8 and ERR1 7", status));
+    maps[0] = map_word(1'b1, 1'b0, 1, 0, 1'b1, 1, 1);
+    load_bank(1, W, 10, 0, maps);
+    commit(2'b10, "code 8 in bank 1");
+    read_status(status);
+    if (status[15:12] !== 4'd8) error($sformatf("ERR1 of BANK_STATUS %h, expected 8", status));
+    verdict("four-bit error fields");
+
+    // X-mask writes against the banks in use
+    clear_maps(maps);
+    maps[0] = map_word(1'b1, 1'b0, C_MAX, 0, 1'b1, CH_MAX, top_q);
+    maps[NODES-1] = map_word(1'b1, 1'b1, 2, C_MAX, 1'b0, 0, 0);
+    load_bank(0, P_MAX, 10, 0, maps);
+    load_bank(1, P_MAX, 10, 0, maps);
+    commit(2'b11, "valid banks for the X-mask tests");
+    for (int b = 0; b < 2; b++) begin
+      for (int half = 0; half < 2; half++) begin
+        write_bank(b, REG_XMASK + 4 * half, $urandom());
+        write_bank(b, REG_XMASK + 8 * (NODES - 1) + 4 * half, $urandom());
+        check_status($sformatf("VALID%0d after an XMASK_%s write", b, half ? "HI" : "LO"));
+        read_check(b, REG_XMASK + 4 * half);
+        commit(2'b01 << b, "recommit after an X-mask write");
+      end
+    end
+    verdict("X-mask write clears VALID");
+
+    for (int b = 0; b < 2; b++) begin
+      in_use[b] = 1'b1;
+      for (int half = 0; half < 2; half++) begin
+        write_bank(b, REG_XMASK + 4 * half, $urandom());
+        write_bank(b, REG_XMASK + 8 * (NODES - 1) + 4 * half, $urandom(), 4'b0110);
+        read_check(b, REG_XMASK + 4 * half);
+        read_check(b, REG_XMASK + 8 * (NODES - 1) + 4 * half);
+      end
+      check_status($sformatf("X-mask writes refused while bank %0d is in use", b));
+      check_outputs(b);
+      write_bank(1 - b, REG_XMASK + 4 * (b % 2), $urandom());
+      write_bank(1 - b, REG_XMASK + 8 * (NODES - 1), $urandom(), 4'b1001);
+      check_status($sformatf("X-mask writes to bank %0d while bank %0d is in use", 1 - b, b));
+      read_check(1 - b, REG_XMASK + 4 * (b % 2));
+      read_check(1 - b, REG_XMASK + 8 * (NODES - 1));
+      commit(2'b01 << (1 - b), "commit of the other bank while one is in use");
+      if (model_valid[1-b] !== 1'b1) error("bench model leaves the other bank invalid");
+      check_outputs(b);
+      in_use[b] = 1'b0;
+    end
+    verdict("X-mask writes refused in use, taken in the other bank");
+
+    // X-mask write against a header acceptance
+    clear_maps(maps);
+    maps[0] = map_word(1'b1, 1'b0, 1, 0);
+    chain_len[0][0] = 1;
+    load_bank(0, W, 1, 0, maps);
+    for (int offset = 0; offset <= 8; offset++) begin
+      for (int named = 0; named < 2; named++) accept_race(offset, named, REG_XMASK + 8 * (NODES - 1));
+    end
+    verdict("X-mask write against header acceptance");
+  endtask
+
   // Commit bank 0, then bank 1 while bank 0 is still busy
   task automatic commit_overlapped();
     logic [31:0] rdata;
@@ -857,16 +1181,16 @@ module tb_sched;
   // use from the cycle after the acceptance
   bit race_reported;
 
-  task automatic accept_race(int offset, int named);
+  task automatic accept_race(int offset, int named, int register = REG_L);
     logic [31:0] value;
     int          b;
     b     = 0;
     value = 32'(draw(1, 65535));
-    write_bank(b, REG_L, 32'(draw(1, 65535)));
+    write_bank(b, register, 32'(draw(1, 65535)));
     commit(2'b01, "valid bank before a header acceptance");
     if (model_valid[b] !== 1'b1) error("bank for the acceptance race is not valid");
     fork
-      write_bank(b, REG_L, value, 4'hF, 1'b1);
+      write_bank(b, register, value, 4'hF, 1'b1);
       begin
         repeat (offset) cycle();
         accept_valid = 1'b1;
@@ -882,7 +1206,7 @@ module tb_sched;
                offset, accept_bank, last_request_cycle, last_ready_cycle, accept_cycle[accept_bank]);
     end
     repeat (3) cycle();
-    read_check(b, REG_L);
+    read_check(b, register);
     check_status("after the acceptance race");
     in_use = '0;
     repeat (2) cycle();
@@ -965,6 +1289,7 @@ module tb_sched;
     cycle();
 
     directed();
+    directed_compress();
     random_banks();
 
     // Reset in mid-validation
@@ -981,9 +1306,11 @@ module tb_sched;
       verdict("reset in mid-validation");
     end
 
-    $display("validation codes: valid %0d, P %0d, L %0d, count %0d, slot %0d, overlap %0d, chain %0d",
+    $display("validation codes: valid %0d, P %0d, L %0d, count %0d, slot %0d, overlap %0d",
              code_count[0], code_count[1], code_count[2], code_count[3], code_count[4],
-             code_count[5], code_count[6]);
+             code_count[5]);
+    $display("validation codes: chain %0d, channels %0d, outputs %0d", code_count[6],
+             code_count[7], code_count[8]);
     $display("longest BUSY seen: at least %0d cycles, %0d length checks", worst_busy,
              starts_seen);
     $display("%0d passed, %0d failed", passed, failed);

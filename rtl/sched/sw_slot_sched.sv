@@ -37,6 +37,7 @@ module sw_slot_sched #(
   localparam int unsigned FIELD_W = 13;
   localparam int unsigned NCOUNT_W = 7;
   localparam int unsigned SLOT_W = FIELD_W + 2;
+  localparam int unsigned SIZE_W = NCOUNT_W + 2;
   localparam int unsigned LEN_WAIT = CFG.max_chains + 4;
   localparam int unsigned WAIT_W = $clog2(LEN_WAIT + 1);
 
@@ -303,6 +304,7 @@ module sw_slot_sched #(
   logic    [   NODES-1:0]              slot_used;
   logic    [   NODES-1:0][ SLOT_W-1:0] slot_end;
   logic    [   NODES-1:0][FIELD_W-1:0] slot_start;
+  logic    [   NODES-1:0][ SIZE_W-1:0] slot_size;
   logic    [   NODES-1:0]              slot_channels_bad;
   logic    [   NODES-1:0]              slot_outputs_bad;
   logic    [  SLOT_W-1:0]              own_end;
@@ -333,28 +335,31 @@ module sw_slot_sched #(
   assign vmap = reg_map[vbank];
 
   // Slot width S of the entry's mode
-  function automatic logic [SLOT_W-1:0] slot_width(logic compress, logic compare,
+  function automatic logic [SIZE_W-1:0] slot_width(logic compress, logic compare,
                                                    logic [3:0] channels, logic [1:0] qlog,
                                                    logic [NCOUNT_W-1:0] count);
     logic [4:0] outputs;
     outputs = 5'd1 << qlog;
     unique case ({compress, compare})
-      2'b00:   slot_width = SLOT_W'(count);
-      2'b01:   slot_width = SLOT_W'(count) + SLOT_W'({count, 1'b0});
-      2'b10:   slot_width = (5'(channels) > outputs) ? SLOT_W'(channels) : SLOT_W'(outputs);
-      default: slot_width = SLOT_W'(channels) + SLOT_W'({outputs, 1'b0});
+      2'b00:   slot_width = SIZE_W'(count);
+      2'b01:   slot_width = SIZE_W'(count) + SIZE_W'({count, 1'b0});
+      2'b10:   slot_width = (5'(channels) > outputs) ? SIZE_W'(channels) : SIZE_W'(outputs);
+      default: slot_width = SIZE_W'(channels) + SIZE_W'({outputs, 1'b0});
     endcase
   endfunction
 
   // Slots and compression rules of every node, for the tests of one node per
-  // cycle. They are registered to keep the adders off those tests. A bank is
-  // never written while it is validated, and the node pass starts LEN_WAIT
-  // cycles after vbank is set, so the registers are current when they are
-  // read. A compressed slot is never empty, whatever the chain count.
+  // cycle. They are registered to keep the adders off those tests, and the
+  // slot end takes a second stage to keep the mode mux apart from its adder.
+  // A bank is never written while it is validated, and the node pass starts
+  // LEN_WAIT cycles after vbank is set, so the registers are current when
+  // they are read. A compressed slot is never empty, whatever the chain
+  // count.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_used         <= '0;
       slot_start        <= '0;
+      slot_size         <= '0;
       slot_end          <= '0;
       slot_channels_bad <= '0;
       slot_outputs_bad  <= '0;
@@ -362,8 +367,9 @@ module sw_slot_sched #(
       for (int n = 0; n < NODES; n++) begin
         slot_used[n] <= vmap[n].enable && (vmap[n].compress || (vmap[n].count != '0));
         slot_start[n] <= vmap[n].offset;
-        slot_end[n] <= SLOT_W'(vmap[n].offset) + slot_width(
-            vmap[n].compress, vmap[n].compare, vmap[n].channels, vmap[n].qlog, vmap[n].count);
+        slot_size[n] <= slot_width(vmap[n].compress, vmap[n].compare, vmap[n].channels,
+                                   vmap[n].qlog, vmap[n].count);
+        slot_end[n] <= SLOT_W'(slot_start[n]) + SLOT_W'(slot_size[n]);
         slot_channels_bad[n] <= vmap[n].compress &&
             ((vmap[n].channels == '0) || (32'(vmap[n].channels) > CH_MAX));
         slot_outputs_bad[n] <= vmap[n].compress &&
@@ -584,9 +590,9 @@ module sw_slot_sched #(
              ((32'd1 << reg_map[b][n].qlog) > 32'(reg_map[b][n].count))))
           valid_compress_broken[b] = 1'b1;
         if (reg_map[b][n].enable &&
-            (SLOT_W'(reg_map[b][n].offset) + slot_width(
+            (SLOT_W'(reg_map[b][n].offset) + SLOT_W'(slot_width(
                  reg_map[b][n].compress, reg_map[b][n].compare, reg_map[b][n].channels,
-                 reg_map[b][n].qlog, reg_map[b][n].count) > SLOT_W'(reg_p[b])))
+                 reg_map[b][n].qlog, reg_map[b][n].count)) > SLOT_W'(reg_p[b])))
           valid_slot_outside[b] = 1'b1;
       end
     end

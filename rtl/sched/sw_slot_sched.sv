@@ -130,14 +130,14 @@ module sw_slot_sched #(
   logic                                   write_ok;
   logic                                   error;
 
-  assign hit       = cfg_req.valid && (cfg_req.addr[19:12] == WINDOW);
-  assign take      = hit && !cfg_rsp.ready;
-  assign offset    = cfg_req.addr[11:0];
-  assign in_bank   = (offset[11] == 1'b0);
-  assign req_bank  = offset[10];
-  assign local_off = offset[9:0];
-  assign map_index = 8'(local_off[9:2] - OFF_NODE_MAP[9:2]);
-  assign map_node  = NODE_W'(map_index);
+  assign hit         = cfg_req.valid && (cfg_req.addr[19:12] == WINDOW);
+  assign take        = hit && !cfg_rsp.ready;
+  assign offset      = cfg_req.addr[11:0];
+  assign in_bank     = (offset[11] == 1'b0);
+  assign req_bank    = offset[10];
+  assign local_off   = offset[9:0];
+  assign map_index   = 8'(local_off[9:2] - OFF_NODE_MAP[9:2]);
+  assign map_node    = NODE_W'(map_index);
   assign xmask_index = local_off[8:3];
   assign xmask_node  = NODE_W'(xmask_index);
   assign xmask_half  = local_off[2];
@@ -267,7 +267,7 @@ module sw_slot_sched #(
       if (is_l) reg_l[req_bank] <= wval[SW_PATLEN_W-1:0];
       if (is_limit) reg_limit[req_bank] <= wval[SW_COUNT_W-1:0];
       if (is_map) begin
-        reg_map[req_bank][map_node].offset  <= wval[FIELD_W-1:0];
+        reg_map[req_bank][map_node].offset   <= wval[FIELD_W-1:0];
         reg_map[req_bank][map_node].count    <= wval[22:16];
         reg_map[req_bank][map_node].compress <= wval[23];
         reg_map[req_bank][map_node].channels <= wval[27:24];

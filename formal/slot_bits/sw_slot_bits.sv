@@ -361,13 +361,16 @@ module sw_slot_bits #(
     end
   end
 
-  // Slot map rules 1, 3 and 4, with the proof's packet and pattern sizes
+  // Slot map rules 1, 3 and 4, with the proof's packet and pattern sizes.
+  // The bit accounting knows the stream and compare slot layouts only, so
+  // the compressed modes are left out.
   always_comb begin
     assume (watch_len <= LEN_W'(LENGTH_MAX));
     for (int b = 0; b < 2; b++) begin
       assume (bank[b].plen >= PLEN_W'(W));
       assume (bank[b].plen <= PLEN_W'(PACKET_MAX));
       assume (bank[b].patlen <= PAT_W'(LENGTH_MAX));
+      assume (!nmap[b].compress);
       assume (nmap[b].count >= 1);
       assume (nmap[b].count <= CHAINS);
       assume (SPAN_W'(nmap[b].offset) + (nmap[b].compare ? SPAN_W'(3 * nmap[b].count) :

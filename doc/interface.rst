@@ -1296,8 +1296,8 @@ are shared by both banks.
    * - 0x204 + 0x400b + 8n
      - XMASK_HI
      - RW
-     - X-mask of chains 63 to 32 of node n (small build: writes ignored,
-       reads zero)
+     - X-mask of chains 63 to 32 of node n (small build: no bits are
+       stored and reads give zero, but a write follows the bank rules)
    * - 0x800
      - BANK_CTRL
      - WO

@@ -97,6 +97,61 @@ function automatic bit [31:0] make_header(bit bank, bit last, bit first, bit [7:
 endfunction
 
 // ----------------------------------------------------------------------------
+// Ring generator of the compressed modes
+// ----------------------------------------------------------------------------
+
+localparam int RING_BITS = 32;
+localparam int RING_CHANNELS = 8;
+localparam int RING_CHAINS = 64;
+
+// Injection positions a_i, b_i per channel
+localparam int RING_INJECT[RING_CHANNELS][2] = '{
+    '{ 1, 18}, '{ 5, 22}, '{ 9, 26}, '{13, 30},
+    '{17,  2}, '{21,  6}, '{25, 10}, '{29, 14}
+};
+
+// Phase shifter taps t0, t1, t2 per chain
+localparam int RING_TAPS[RING_CHAINS][3] = '{
+    '{ 4, 10, 23}, '{ 9, 10, 28}, '{ 1,  6, 29}, '{ 1, 10, 23},
+    '{ 0,  4, 10}, '{13, 16, 29}, '{ 9, 22, 24}, '{ 6, 11, 27},
+    '{21, 29, 30}, '{ 8, 12, 29}, '{10, 20, 24}, '{16, 18, 31},
+    '{ 4, 18, 25}, '{ 1,  4, 18}, '{12, 19, 29}, '{ 4,  6, 26},
+    '{16, 26, 28}, '{ 1, 13, 21}, '{ 6, 16, 31}, '{ 1, 14, 21},
+    '{24, 26, 29}, '{ 8, 20, 28}, '{ 1,  4, 13}, '{11, 19, 24},
+    '{ 6,  8, 11}, '{ 4, 15, 29}, '{11, 18, 20}, '{ 2,  7, 27},
+    '{14, 20, 29}, '{ 3, 15, 30}, '{ 7,  8, 20}, '{ 5, 10, 30},
+    '{ 4,  9, 25}, '{ 8, 17, 19}, '{15, 22, 31}, '{ 3,  4, 25},
+    '{ 6, 20, 22}, '{ 5, 24, 31}, '{ 9, 14, 16}, '{16, 22, 25},
+    '{ 4, 26, 27}, '{ 8, 18, 31}, '{14, 16, 26}, '{10, 19, 28},
+    '{ 0,  7,  9}, '{17, 18, 21}, '{ 7, 10, 20}, '{ 9, 17, 26},
+    '{ 6,  8, 10}, '{ 3, 10, 14}, '{ 3, 14, 23}, '{ 5,  8, 21},
+    '{10, 15, 18}, '{ 0,  1, 10}, '{ 3,  7, 20}, '{ 4, 14, 22},
+    '{13, 15, 31}, '{ 4, 15, 31}, '{ 4, 20, 25}, '{ 6, 22, 23},
+    '{11, 15, 17}, '{11, 23, 26}, '{ 8, 13, 26}, '{ 5, 10, 13}
+};
+
+// Clear, advance by x modulo x^32 + x^22 + x^2 + x + 1, inject
+function automatic bit [RING_BITS-1:0] ring_next(bit [RING_BITS-1:0] state, bit clear,
+                                                 bit [RING_CHANNELS-1:0] channels, int used);
+  bit [RING_BITS-1:0] next;
+  if (clear) state = '0;
+  next = {state[RING_BITS-2:0], state[RING_BITS-1]};
+  next[1] ^= state[RING_BITS-1];
+  next[2] ^= state[RING_BITS-1];
+  next[22] ^= state[RING_BITS-1];
+  for (int i = 0; i < used && i < RING_CHANNELS; i++)
+  if (channels[i]) begin
+    next[RING_INJECT[i][0]] ^= 1'b1;
+    next[RING_INJECT[i][1]] ^= 1'b1;
+  end
+  return next;
+endfunction
+
+function automatic bit ring_phase(bit [RING_BITS-1:0] state, int chain);
+  return state[RING_TAPS[chain][0]] ^ state[RING_TAPS[chain][1]] ^ state[RING_TAPS[chain][2]];
+endfunction
+
+// ----------------------------------------------------------------------------
 // Slot map bank
 // ----------------------------------------------------------------------------
 
@@ -109,6 +164,10 @@ class tb_bank;
   bit compare[NODES];
   int count[NODES];
   int offset[NODES];
+  bit compress[NODES];
+  int channels[NODES];
+  int qlog[NODES];
+  bit [CHAINS-1:0] xmask[NODES];
 
   function tb_bank copy();
     tb_bank other = new();
@@ -120,21 +179,35 @@ class tb_bank;
     other.compare = compare;
     other.count = count;
     other.offset = offset;
+    other.compress = compress;
+    other.channels = channels;
+    other.qlog = qlog;
+    other.xmask = xmask;
     return other;
   endfunction
 
+  function int outputs(int node);
+    return 1 << qlog[node];
+  endfunction
+
   function int slot_width(int node);
-    return compare[node] ? 3 * count[node] : count[node];
+    if (!compress[node]) return compare[node] ? 3 * count[node] : count[node];
+    if (compare[node]) return channels[node] + 2 * outputs(node);
+    return (channels[node] > outputs(node)) ? channels[node] : outputs(node);
   endfunction
 
   // Place nodes in ascending order from bit zero
   function void pack(int node_list[$], int chain_list[$], bit compare_list[$], int gap = 0);
     int position = 0;
     for (int n = 0; n < NODES; n++) begin
-      enable[n]  = 0;
-      compare[n] = 0;
-      count[n]   = 0;
-      offset[n]  = 0;
+      enable[n]   = 0;
+      compare[n]  = 0;
+      count[n]    = 0;
+      offset[n]   = 0;
+      compress[n] = 0;
+      channels[n] = 0;
+      qlog[n]     = 0;
+      xmask[n]    = '0;
     end
     foreach (node_list[i]) begin
       enable[node_list[i]]  = 1;
@@ -145,6 +218,22 @@ class tb_bank;
     end
   endfunction
 
+  // Node in any of the four modes, placed after the highest slot bit in use. A negative
+  // output exponent leaves the node uncompressed.
+  function void place(int node, int chains, bit compare_mode, int inputs = 0, int exponent = -1,
+                      int gap = 0);
+    int position;
+    enable[node]   = 0;
+    position       = used_bits();
+    enable[node]   = 1;
+    compare[node]  = compare_mode;
+    count[node]    = chains;
+    compress[node] = exponent >= 0;
+    channels[node] = (exponent >= 0) ? inputs : 0;
+    qlog[node]     = (exponent >= 0) ? exponent : 0;
+    offset[node]   = (position > 0) ? position + gap : 0;
+  endfunction
+
   function int used_bits();
     int top = 0;
     for (int n = 0; n < NODES; n++)
@@ -152,12 +241,19 @@ class tb_bank;
     return top;
   endfunction
 
+  function string mode_name(int node);
+    if (!compress[node]) return compare[node] ? "c" : "";
+    return $sformatf("%s%0d/%0d", compare[node] ? "xc" : "x", channels[node], outputs(node));
+  endfunction
+
   function string describe();
     string text;
     text = $sformatf("P=%0d L=%0d limit=%0d", packet_width, pattern_length, limit);
     for (int n = 0; n < NODES; n++)
-    if (enable[n])
-      text = {text, $sformatf(" n%0d:%0d@%0d%s", n, count[n], offset[n], compare[n] ? "c" : "")};
+    if (enable[n]) begin
+      text = {text, $sformatf(" n%0d:%0d@%0d%s", n, count[n], offset[n], mode_name(n))};
+      if (compress[n] && xmask[n] != 0) text = {text, $sformatf("/m%0h", xmask[n])};
+    end
     return text;
   endfunction
 endclass

@@ -43,6 +43,9 @@ class tb_scoreboard;
   int event_pos;
   longint shift_cycle[int];
   longint capture_cycle[int];
+  // Shifts taken from each core, with the cycles of the latest ones
+  int shifts_taken[NODES];
+  longint recent_shift[NODES][$];
   bit [31:0] observed_records[$];
   bit [31:0] last_record_header;
   bit record_seen;
@@ -173,6 +176,9 @@ class tb_scoreboard;
               $sformatf(
               "node %0d shift %0d: scan_in 0x%h, expected 0x%h", n, serial, seen.scan_in, expected
               ));
+        shifts_taken[n]++;
+        recent_shift[n].push_back(seen.cycle);
+        if (recent_shift[n].size() > 256) void'(recent_shift[n].pop_front());
         if (shift_cycle.exists(serial)) begin
           if (shift_cycle[serial] != seen.cycle)
             log.error($sformatf(
@@ -182,6 +188,16 @@ class tb_scoreboard;
       while (cores.captures[n].size() > 0 && model.expect_capture[n].size() > 0) begin
         tb_capture_event seen = cores.captures[n].pop_front();
         tb_capture_event expected = model.expect_capture[n].pop_front();
+        int shifts_expected = model.expect_capture_shifts[n].pop_front();
+        int shifts_before = shifts_before_cycle(n, seen.cycle);
+        if (shifts_before != shifts_expected)
+          log.error($sformatf(
+                    "node %0d capture %0d: %0d shifts before capture_req, expected %0d",
+                    n,
+                    expected.serial,
+                    shifts_before,
+                    shifts_expected
+                    ));
         for (int c = 0; c < CHAINS; c++)
         if (seen.load[c] != expected.load[c]) begin
           log.error(
@@ -221,6 +237,16 @@ class tb_scoreboard;
                   ));
       matched.push_back(expected);
     end
+  endfunction
+
+  // Shifts of a core in cycles before the given one, taken or still queued
+  function int shifts_before_cycle(int node, longint cycle);
+    int total = shifts_taken[node];
+    for (int i = recent_shift[node].size() - 1; i >= 0 && recent_shift[node][i] >= cycle; i--)
+    total--;
+    for (int i = 0; i < cores.shifts[node].size(); i++)
+    if (cores.shifts[node][i].cycle < cycle) total++;
+    return total;
   endfunction
 
   function string decode_record(bit [31:0] status);
@@ -283,6 +309,9 @@ class tb_scoreboard;
       cores.shifts[n].delete();
       cores.captures[n].delete();
       model.expect_capture[n].delete();
+      model.expect_capture_shifts[n].delete();
+      shifts_taken[n] = 0;
+      recent_shift[n].delete();
     end
     observed_records.delete();
     record_seen = 0;
@@ -417,12 +446,24 @@ class tb_env;
     return {
       bank.enable[node],
       bank.compare[node],
-      7'b0,
+      2'(bank.qlog[node]),
+      4'(bank.channels[node]),
+      bank.compress[node],
       7'(bank.count[node]),
       3'b0,
       13'(bank.offset[node])
     };
   endfunction
+
+  // X-mask registers of one node, each written only where it would change
+  task automatic write_xmask(int index, tb_bank bank, int node);
+    bit [63:0] wanted = 64'(bank.xmask[node]);
+    bit [63:0] held = 64'(shadow[index].xmask[node]);
+    if (wanted[31:0] != held[31:0])
+      apb.write(bank_reg(index, 'h200 + 8 * node), wanted[31:0]);
+    if (CHAINS > 32 && wanted[63:32] != held[63:32])
+      apb.write(bank_reg(index, 'h204 + 8 * node), wanted[63:32]);
+  endtask
 
   // Writes, commits and checks validation against the model
   task automatic program_bank(int index, tb_bank bank, bit expect_valid = 1);
@@ -436,6 +477,7 @@ class tb_env;
     for (int n = 0; n < NODES; n++)
       if (bank.enable[n] || shadow[index].enable[n] || node_map_value(shadow[index], n) != 0)
         apb.write(bank_reg(index, 'h100 + 4 * n), node_map_value(bank, n));
+    for (int n = 0; n < NODES; n++) write_xmask(index, bank, n);
     shadow[index] = bank.copy();
     apb.check(REG_BANK_STATUS, 0, $sformatf("VALID%0d after a bank write", index), 32'(1 << index));
     apb.write(REG_BANK_CTRL, 32'(1 << index));
@@ -447,12 +489,12 @@ class tb_env;
     model.validate(bank, code, node);
     if (status[2+index]) log.error($sformatf("bank %0d BUSY never cleared", index));
     if (code == 0) begin
-      if (!status[index] || status[8+4*index+:3] != 0)
+      if (!status[index] || status[8+4*index+:4] != 0)
         log.error(
             $sformatf(
             "bank %0d: BANK_STATUS 0x%08h, expected VALID (%s)", index, status, bank.describe()));
     end else begin
-      if (status[index] || status[8+4*index+:3] != code || status[16+8*index+:6] != node)
+      if (status[index] || status[8+4*index+:4] != code || status[16+8*index+:6] != node)
         log.error(
             $sformatf(
             "bank %0d: BANK_STATUS 0x%08h, expected ERR %0d node %0d", index, status, code, node));
@@ -646,18 +688,25 @@ class tb_env;
     for (int c = 0; c < CHAINS; c++)
       apb.check(node_reg(node, 'h400 + 4 * c), model.fail_count[node][c], $sformatf(
                 "node %0d FAIL_COUNT[%0d]", node, c));
+    for (int j = 0; j < CH_MAX; j++)
+      apb.check(node_reg(node, 'h500 + 4 * j), model.out_fail_count[node][j], $sformatf(
+                "node %0d OUT_FAIL_COUNT[%0d]", node, j));
     for (int e = 0; e <= entries && e < LOG_DEPTH; e++) begin
       bit [31:0] info = 0;
       bit [63:0] vector = 0;
+      bit [31:0] kind = 0;
       if (e < entries) begin
         info   = {16'(model.fail_log[node][e].pattern), 16'(model.fail_log[node][e].shift)};
         vector = 64'(model.fail_log[node][e].vector);
+        kind   = 32'(model.fail_log[node][e].outputs);
       end
       apb.check(node_reg(node, 'h800 + 16 * e), info, $sformatf("node %0d LOG_INFO[%0d]", node, e));
       apb.check(node_reg(node, 'h804 + 16 * e), vector[31:0], $sformatf(
                 "node %0d LOG_FAIL_LO[%0d]", node, e));
       apb.check(node_reg(node, 'h808 + 16 * e), vector[63:32], $sformatf(
                 "node %0d LOG_FAIL_HI[%0d]", node, e));
+      apb.check(node_reg(node, 'h80C + 16 * e), kind, $sformatf(
+                "node %0d LOG_KIND[%0d]", node, e));
     end
   endtask
 
@@ -667,6 +716,14 @@ class tb_env;
       bit [31:0] value;
       apb.read(node_reg(node, 'h400 + 4 * c), value);
       counts[c] = value[7:0];
+    end
+  endtask
+
+  task automatic read_output_counts(int node, ref int counts[CH_MAX]);
+    for (int j = 0; j < CH_MAX; j++) begin
+      bit [31:0] value;
+      apb.read(node_reg(node, 'h500 + 4 * j), value);
+      counts[j] = value[7:0];
     end
   endtask
 endclass

@@ -80,10 +80,12 @@ class tb_record;
   endfunction
 endclass
 
+// With outputs set, the vector holds output fails of compressed compare mode
 typedef struct {
   int pattern;
   int shift;
   chains_t vector;
+  bit outputs;
 } tb_log_entry_t;
 
 class tb_egress_expect;
@@ -210,7 +212,10 @@ class tb_model;
   int pattern_number[NODES];
   int fail_count[NODES][CHAINS];
   bit counted[NODES][CHAINS];
+  int out_fail_count[NODES][CH_MAX];
+  bit out_counted[NODES][CH_MAX];
   tb_log_entry_t fail_log[NODES][$];
+  bit [RING_BITS-1:0] ring[NODES];
 
   // Results
   int counter[CNT_NUM];
@@ -218,6 +223,9 @@ class tb_model;
   chains_t expect_shift[NODES][$];
   int expect_shift_serial[NODES][$];
   tb_capture_event expect_capture[NODES][$];
+  // Shifts of a node before each of its captures
+  int shift_total[NODES];
+  int expect_capture_shifts[NODES][$];
   int captures_done;
   int captures_of_pattern[int];
 
@@ -295,6 +303,14 @@ class tb_model;
         code = 3;
         return;
       end
+      if (bank.compress[n] && (bank.channels[n] < 1 || bank.channels[n] > CH_MAX)) begin
+        code = 7;
+        return;
+      end
+      if (bank.compress[n] && (bank.outputs(n) > CH_MAX || bank.outputs(n) > bank.count[n])) begin
+        code = 8;
+        return;
+      end
       if (bank.offset[n] + bank.slot_width(n) > bank.packet_width) begin
         code = 4;
         return;
@@ -370,6 +386,8 @@ class tb_model;
     for (int n = 0; n < NODES; n++) begin
       unload[n] = 0;
       timeout_flag[n] = 0;
+      ring[n] = '0;
+      shift_total[n] = 0;
       clear_node(n);
       for (int c = 0; c < CHAINS; c++) chain_length[n][c] = 0;
     end
@@ -386,6 +404,10 @@ class tb_model;
     for (int c = 0; c < CHAINS; c++) begin
       fail_count[node][c] = 0;
       counted[node][c] = 0;
+    end
+    for (int j = 0; j < CH_MAX; j++) begin
+      out_fail_count[node][j] = 0;
+      out_counted[node][j] = 0;
     end
   endfunction
 
@@ -829,6 +851,7 @@ class tb_model;
           event_item.serial = capture_serial;
           for (int c = 0; c < CHAINS; c++) event_item.load[c] = chain[n][c];
           expect_capture[n].push_back(event_item);
+          expect_capture_shifts[n].push_back(shift_total[n]);
         end
         if (core_mode[n] != ACK_NEVER)
           for (int c = 0; c < CHAINS; c++) begin
@@ -918,6 +941,47 @@ class tb_model;
     push_record(frame, 0, 0, outcome);
   endfunction
 
+  // One shift of a node in a compressed mode: ring, phase shifter, compactor and the slot
+  // bits out. Chains with their X-mask bit set never reach an output.
+  function void shift_compressed(int node, tb_bank cfg, int length, int slot,
+                                 ref bit bits_in[$], ref bit bits_out[$],
+                                 output chains_t scan_in, output chains_t fails);
+    bit [RING_CHANNELS-1:0] inputs = '0;
+    bit [CH_MAX-1:0] compacted = '0;
+    int m = cfg.channels[node];
+    int q = cfg.outputs(node);
+    scan_in = '0;
+    fails = '0;
+
+    // Ring and phase shifter
+    for (int i = 0; i < m && i < CH_MAX; i++) inputs[i] = bits_in[slot+i];
+    ring[node] = ring_next(ring[node], shift_index == 0, inputs, m);
+    for (int c = 0; c < cfg.count[node] && c < CHAINS; c++)
+    if (shift_index >= length - chain_length[node][c]) scan_in[c] = ring_phase(ring[node], c);
+
+    // Compactor
+    for (int c = 0; c < cfg.count[node] && c < CHAINS; c++) begin
+      bit response = (chain[node][c].size() > 0) ? chain[node][c][$] : 1'b0;
+      if (cfg.xmask[node][c] || shift_index >= chain_length[node][c]) continue;
+      compacted[c%q] ^= response;
+    end
+
+    // Slot bits out
+    if (cfg.compare[node]) begin
+      for (int i = 0; i < m; i++) bits_out[slot+i] = 0;
+      for (int j = 0; j < q; j++) begin
+        bit expected = bits_in[slot+m+2*j];
+        bit mask = bits_in[slot+m+2*j+1];
+        fails[j] = unload[node] && mask && compacted[j] != expected;
+        bits_out[slot+m+2*j] = compacted[j];
+        bits_out[slot+m+2*j+1] = fails[j];
+      end
+    end else begin
+      for (int j = 0; j < cfg.slot_width(node); j++)
+      bits_out[slot+j] = (j < q) ? compacted[j] : 1'b0;
+    end
+  endfunction
+
   // Observed egress beats give the shifted packet count where overruns are allowed
   function tb_egress_expect process_delivered(tb_fevent frame, beat_t observed[$],
                                               bit overrun_allowed);
@@ -959,6 +1023,7 @@ class tb_model;
       for (int n = 0; n < NODES; n++) begin
         pattern_number[n] = (pattern_number[n] + 1) % 65536;
         for (int c = 0; c < CHAINS; c++) counted[n][c] = 0;
+        for (int j = 0; j < CH_MAX; j++) out_counted[n][j] = 0;
       end
       shift_index = 0;
     end
@@ -977,36 +1042,42 @@ class tb_model;
       for (int n = 0; n < NODES; n++) begin
         chains_t scan_in = '0;
         chains_t fails = '0;
+        int slot = base + cfg.offset[n];
         if (!cfg.enable[n]) continue;
-        for (int c = 0; c < CHAINS; c++) begin
-          int chain_len = chain_length[n][c];
-          bit response = (chain[n][c].size() > 0) ? chain[n][c][$] : 1'b0;
-          bit returned = (shift_index < chain_len) ? response : 1'b0;
-          if (c < cfg.count[n]) begin
-            int slot = base + cfg.offset[n];
-            if (cfg.compare[n]) begin
-              bit expected = bits_in[slot+3*c+1];
-              bit mask = bits_in[slot+3*c+2];
-              bit fail = unload[n] && shift_index < chain_len && mask && response != expected;
-              scan_in[c] = (shift_index >= length - chain_len) ? bits_in[slot+3*c] : 1'b0;
-              bits_out[slot+3*c] = returned;
-              bits_out[slot+3*c+1] = fail;
-              bits_out[slot+3*c+2] = 0;
-              fails[c] = fail;
-            end else begin
-              scan_in[c] = (shift_index >= length - chain_len) ? bits_in[slot+c] : 1'b0;
-              bits_out[slot+c] = returned;
+        if (cfg.compress[n]) begin
+          shift_compressed(n, cfg, length, slot, bits_in, bits_out, scan_in, fails);
+        end else begin
+          for (int c = 0; c < CHAINS; c++) begin
+            int chain_len = chain_length[n][c];
+            bit response = (chain[n][c].size() > 0) ? chain[n][c][$] : 1'b0;
+            bit returned = (shift_index < chain_len) ? response : 1'b0;
+            if (c < cfg.count[n]) begin
+              if (cfg.compare[n]) begin
+                bit expected = bits_in[slot+3*c+1];
+                bit mask = bits_in[slot+3*c+2];
+                bit fail = unload[n] && shift_index < chain_len && mask && response != expected;
+                scan_in[c] = (shift_index >= length - chain_len) ? bits_in[slot+3*c] : 1'b0;
+                bits_out[slot+3*c] = returned;
+                bits_out[slot+3*c+1] = fail;
+                bits_out[slot+3*c+2] = 0;
+                fails[c] = fail;
+              end else begin
+                scan_in[c] = (shift_index >= length - chain_len) ? bits_in[slot+c] : 1'b0;
+                bits_out[slot+c] = returned;
+              end
             end
           end
-          shift_chain(n, c, scan_in[c]);
         end
+        for (int c = 0; c < CHAINS; c++) shift_chain(n, c, scan_in[c]);
         expect_shift[n].push_back(scan_in);
         expect_shift_serial[n].push_back(shift_serial);
+        shift_total[n]++;
         if (fails != 0) begin
           tb_log_entry_t entry;
           entry.pattern = pattern_number[n];
           entry.shift   = shift_index % 65536;
           entry.vector  = fails;
+          entry.outputs = cfg.compress[n];
           pending[n].push_back(entry);
         end
       end
@@ -1032,10 +1103,18 @@ class tb_model;
       if (!frame.crc_ok || !unload[n] || pending[n].size() == 0) continue;
       compare_fail = 1;
       for (int e = 0; e < pending[n].size(); e++) begin
-        for (int c = 0; c < CHAINS; c++)
-        if (pending[n][e].vector[c] && !counted[n][c]) begin
-          counted[n][c] = 1;
-          if (fail_count[n][c] < 255) fail_count[n][c]++;
+        if (pending[n][e].outputs) begin
+          for (int j = 0; j < CH_MAX; j++)
+          if (pending[n][e].vector[j] && !out_counted[n][j]) begin
+            out_counted[n][j] = 1;
+            if (out_fail_count[n][j] < 255) out_fail_count[n][j]++;
+          end
+        end else begin
+          for (int c = 0; c < CHAINS; c++)
+          if (pending[n][e].vector[c] && !counted[n][c]) begin
+            counted[n][c] = 1;
+            if (fail_count[n][c] < 255) fail_count[n][c]++;
+          end
         end
         if (fail_log[n].size() < LOG_DEPTH) fail_log[n].push_back(pending[n][e]);
       end

@@ -513,6 +513,145 @@ virtual class tb_test_base;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Compressed modes
+  // --------------------------------------------------------------------------
+
+  // Chance in percent that an expected bit of a compare slot is flipped
+  int expect_flip_pct;
+
+  // Pattern for a bank in any mix of the four modes. The generator's golden chains are
+  // advanced as gen.make() does, so the two can be mixed in one test.
+  function tb_pattern make_mixed(bit index);
+    tb_bank cfg = env.shadow[index];
+    tb_gen gen = env.gen;
+    tb_pattern item = new();
+    int length = cfg.pattern_length;
+    int width = cfg.packet_width;
+    item.id = gen.next_pattern_id++;
+    item.bank_index = index;
+    item.cfg = cfg;
+    item.packets = length;
+    for (int i = 0; i < length * width; i++) item.bits.push_back(rng.percent(gen.filler_pct));
+    for (int n = 0; n < NODES; n++) begin
+      bit [RING_BITS-1:0] state = '0;
+      if (!cfg.enable[n]) continue;
+      for (int k = 0; k < length; k++) begin
+        int slot = k * width + cfg.offset[n];
+        chains_t stimulus = '0;
+        chains_t response = '0;
+        for (int c = 0; c < CHAINS; c++)
+        if (k < gen.chain_length[n][c] && gen.golden[n][c].size() > 0)
+          response[c] = gen.golden[n][c][$];
+
+        if (cfg.compress[n]) begin
+          bit [RING_CHANNELS-1:0] inputs = '0;
+          bit [CH_MAX-1:0] compacted = '0;
+          int m = cfg.channels[n];
+          for (int i = 0; i < m; i++) begin
+            inputs[i] = rng.flip();
+            item.bits[slot+i] = inputs[i];
+          end
+          state = ring_next(state, k == 0, inputs, m);
+          for (int c = 0; c < cfg.count[n]; c++) begin
+            if (k >= length - gen.chain_length[n][c]) stimulus[c] = ring_phase(state, c);
+            if (!cfg.xmask[n][c]) compacted[c%cfg.outputs(n)] ^= response[c];
+          end
+          if (cfg.compare[n])
+            for (int j = 0; j < cfg.outputs(n); j++) begin
+              item.bits[slot+m+2*j] = compacted[j] ^ rng.percent(expect_flip_pct);
+              item.bits[slot+m+2*j+1] = rng.percent(gen.mask_pct);
+            end
+        end else begin
+          for (int c = 0; c < cfg.count[n]; c++) begin
+            bit data = rng.flip();
+            if (k >= length - gen.chain_length[n][c]) stimulus[c] = data;
+            if (cfg.compare[n]) begin
+              item.bits[slot+3*c] = data;
+              item.bits[slot+3*c+1] = (k < gen.chain_length[n][c]) ?
+                  response[c] ^ rng.percent(expect_flip_pct) : rng.flip();
+              item.bits[slot+3*c+2] = rng.percent(gen.mask_pct);
+            end else begin
+              item.bits[slot+c] = data;
+            end
+          end
+        end
+
+        for (int c = 0; c < CHAINS; c++)
+        if (gen.golden[n][c].size() > 0) begin
+          void'(gen.golden[n][c].pop_back());
+          gen.golden[n][c].push_front(stimulus[c]);
+        end
+      end
+      for (int c = 0; c < CHAINS; c++) tb_capture(gen.golden[n][c], n, c, gen.marker);
+    end
+    return item;
+  endfunction
+
+  function void mixed_pattern(bit index, int counts[$], int idle_after, output tb_frame frames[$]);
+    tb_pattern item = make_mixed(index);
+    frames.delete();
+    env.gen.split(item, counts, frames);
+    env.queue_frames(frames, 0, idle_after);
+    foreach (frames[i]) sent[frames[i].id] = frames[i];
+  endfunction
+
+  function void mixed_single(bit index, int idle_after = -1);
+    tb_frame frames[$];
+    int counts[$];
+    counts.push_back(env.shadow[index].pattern_length);
+    mixed_pattern(index, counts, idle_after, frames);
+  endfunction
+
+  function void mixed_split(bit index, int max_count);
+    tb_frame frames[$];
+    int counts[$];
+    env.gen.random_counts(env.shadow[index].pattern_length, max_count, counts);
+    mixed_pattern(index, counts, -1, frames);
+  endfunction
+
+  // Fail counts and log of every touched node against the model, with the traffic drained
+  task automatic check_fails_drained(string what);
+    env.drain();
+    for (int n = 0; n < NODES; n++) begin
+      int counts[CHAINS];
+      int outputs[CH_MAX];
+      bit [31:0] status;
+      if (!env.model.touched[n]) continue;
+      env.read_fail_counts(n, counts);
+      env.read_output_counts(n, outputs);
+      for (int c = 0; c < CHAINS; c++)
+      if (counts[c] != env.model.fail_count[n][c])
+        log.error($sformatf(
+                  "%s: node %0d FAIL_COUNT[%0d] %0d, expected %0d",
+                  what,
+                  n,
+                  c,
+                  counts[c],
+                  env.model.fail_count[n][c]
+                  ));
+      for (int j = 0; j < CH_MAX; j++)
+      if (outputs[j] != env.model.out_fail_count[n][j])
+        log.error($sformatf(
+                  "%s: node %0d OUT_FAIL_COUNT[%0d] %0d, expected %0d",
+                  what,
+                  n,
+                  j,
+                  outputs[j],
+                  env.model.out_fail_count[n][j]
+                  ));
+      env.apb.read(node_reg(n, 'h000), status);
+      if (status[13:8] != env.model.fail_log[n].size())
+        log.error($sformatf(
+                  "%s: node %0d LOG_COUNT %0d, expected %0d",
+                  what,
+                  n,
+                  status[13:8],
+                  env.model.fail_log[n].size()
+                  ));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Frames outside patterns
   // --------------------------------------------------------------------------
 

@@ -79,6 +79,11 @@ class tb_test_registry;
         return group;
       end
 
+      "compress_modes", "compress_capture", "compress_alternate": begin
+        tb_compress_tests group = new(env);
+        return group;
+      end
+
       default: begin
         env.log.error($sformatf("unknown test %s", name));
         return null;

@@ -1,0 +1,342 @@
+// ============================================================================
+// tb_compress_tests.svh : scan compression tests against the model
+// ============================================================================
+
+class tb_compress_tests extends tb_test_base;
+
+  // Output exponent of q = CH_MAX
+  localparam int TOP_EXPONENT = $clog2(CH_MAX);
+
+  function new(tb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic run(string name);
+    case (name)
+      "compress_modes": compress_modes();
+      "compress_capture": compress_capture();
+      "compress_alternate": compress_alternate();
+      default: log.error($sformatf("test %s is not a compression test", name));
+    endcase
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Common steps
+  // --------------------------------------------------------------------------
+
+  // Every fourth chain about half as long as the pattern, the rest spread below L
+  task automatic spread_lengths(int node, int length, int used);
+    for (int c = 0; c < CHAINS; c++) begin
+      int chain_len = length - ((c * 7 + node * 3) % 12);
+      if (c % 4 == 3) chain_len = length / 2 - c % 5;
+      if (c >= used) chain_len = (c % 3 == 0) ? 0 : length / 3;
+      if (chain_len < 1 && c < used) chain_len = 1;
+      env.set_chain(node, c, chain_len);
+    end
+  endtask
+
+  task automatic even_lengths(int node, int length, int used);
+    for (int c = 0; c < CHAINS; c++) env.set_chain(node, c, (c < used) ? length : 0);
+  endtask
+
+  task automatic load_lengths(int nodes[$]);
+    foreach (nodes[i]) env.write_chain_lengths(nodes[i]);
+    env.model.load_chains(env.cores);
+  endtask
+
+  function void finish_bank(tb_bank bank, int packet_width, int length);
+    bank.packet_width = (packet_width > 0) ? packet_width : bank.used_bits();
+    if (bank.packet_width < W) bank.packet_width = W;
+    bank.pattern_length = length;
+    bank.limit = 4095;
+  endfunction
+
+  function void fault_at(int node, int chain, int position);
+    if (position < env.cores.fault[node][chain].size()) env.cores.fault[node][chain][position] = 1;
+  endfunction
+
+  function int log_outputs(int node);
+    int total = 0;
+    for (int e = 0; e < env.model.fail_log[node].size(); e++)
+    total += env.model.fail_log[node][e].outputs;
+    return total;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // All four modes in one bank, every q, banked X-masks
+  // --------------------------------------------------------------------------
+
+  task automatic compress_modes();
+    int length = 36;
+    int nodes[$] = '{0, 1, 2, 3, 4, 5};
+    int widest = (CHAINS < 20) ? CHAINS : 20;
+    tb_bank first = new();
+    tb_bank second = new();
+    tb_bank bad;
+    power_up();
+
+    // Bank 0
+    first.place(0, widest, 1, CH_MAX, TOP_EXPONENT);
+    first.place(1, 5, 0, 1, 0);
+    first.place(2, 4, 1);
+    first.place(3, 9, 1, 1, 1);
+    first.place(4, 6, 0);
+    first.place(5, 16, 0, CH_MAX, 2);
+    first.xmask[3] = chains_t'('b1_0010_0100);
+    finish_bank(first, first.used_bits() + 3, length);
+
+    // Bank 1, the same nodes in other modes
+    second.place(0, widest, 1, 1, 0);
+    second.place(1, 12, 0, CH_MAX, TOP_EXPONENT);
+    second.place(2, 4, 0);
+    second.place(3, 9, 0, 1, 1);
+    second.place(4, 6, 1);
+    second.place(5, 16, 1, CH_MAX, 2);
+    second.xmask[3] = chains_t'('b0_0100_0001);
+    second.xmask[5] = chains_t'('b1000_0000_0010_0000);
+    finish_bank(second, 0, length);
+
+    foreach (nodes[i]) spread_lengths(nodes[i], length, 24);
+    inject_faults(0, widest, 6);
+    inject_faults(2, 4, 3);
+    inject_faults(3, 9, 3);
+    inject_faults(4, 6, 3);
+    inject_faults(5, 16, 4);
+    // Faults in masked chains must never reach an output
+    fault_at(3, 2, 3);
+    fault_at(3, 5, 7);
+    fault_at(3, 8, 1);
+    fault_at(5, 15, 2);
+    load_lengths(nodes);
+
+    // Validation rules 7 and 8, and map fields that COMPRESS clear ignores
+    bad = first.copy();
+    bad.channels[1] = 0;
+    env.program_bank(1, bad, 0);
+    bad = first.copy();
+    bad.channels[3] = CH_MAX + 1;
+    env.program_bank(1, bad, 0);
+    bad = first.copy();
+    bad.qlog[1] = 1;
+    bad.count[1] = 1;
+    env.program_bank(1, bad, 0);
+    if (CH_MAX < 8) begin
+      bad = first.copy();
+      bad.qlog[0] = TOP_EXPONENT + 1;
+      env.program_bank(1, bad, 0);
+    end
+    bad = first.copy();
+    bad.channels[5] = 0;
+    bad.packet_width = first.offset[5] + 2;
+    env.program_bank(1, bad, 0);
+    bad = first.copy();
+    bad.offset[4] = first.offset[3] + 2;
+    env.program_bank(1, bad, 0);
+    bad = first.copy();
+    bad.offset[3] = first.offset[2] + 11;
+    env.program_bank(1, bad, 0);
+    bad = first.copy();
+    bad.packet_width = first.used_bits() - 1;
+    env.program_bank(1, bad, 0);
+    bad = first.copy();
+    bad.channels[4] = 15;
+    bad.qlog[4] = 3;
+    bad.xmask[4] = '1;
+    env.program_bank(1, bad, 1);
+
+    env.program_bank(0, first);
+    env.program_bank(1, second);
+    expect_flip_pct = 1;
+    env.gen.mask_pct = 90;
+    for (int p = 0; p < 12; p++)
+      if (p % 3 == 2) mixed_split(p % 2, 11);
+      else mixed_single(p % 2);
+    env.send();
+    check_fails_drained("compress_modes");
+
+    // Ring cleared at k = 0 after a pattern cut short by a lost frame
+    begin
+      tb_frame frames[$];
+      int counts[$] = '{12, 12, 12};
+      mixed_pattern(0, counts, -1, frames);
+      env.stream.items.delete();
+      env.stream.add_frame(frames[0]);
+      env.stream.add_frame(frames[1]);
+      env.stream.add_idle(CAPTURE_BUDGET);
+    end
+    for (int p = 0; p < 4; p++) mixed_single(p % 2);
+    finish_traffic();
+    expect_captures(16, "compress_modes");
+    for (int n = 0; n < 6; n++)
+      if (env.model.fail_count[n].sum() + env.model.out_fail_count[n].sum() == 0 && n != 1)
+        log.error($sformatf("compress_modes: node %0d counted no fail", n));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // RC-1 captures carried by the last shift, with a fail on that shift
+  // --------------------------------------------------------------------------
+
+  task automatic compress_capture();
+    int length = 40;
+    int short_length = 8;
+    int patterns = 8;
+    int nodes[$] = '{0, 1, 2, 3, 4, 5};
+    tb_bank wide = new();
+    tb_bank brief = new();
+    int out_fails;
+    int chain_fails;
+    power_up();
+
+    // Bank 0 at P = W, bank 1 with short patterns
+    if (W == 32) begin
+      wide.place(0, 8, 1, 2, 2);
+      wide.place(1, 3, 1);
+      wide.place(2, 6, 0, 4, 2);
+      wide.place(3, 9, 0);
+    end else begin
+      wide.place(0, 4, 1, 1, 1);
+      wide.place(1, 1, 1);
+    end
+    finish_bank(wide, W, length);
+    brief.place(4, 6, 1, CH_MAX, 1);
+    brief.place(5, 2, 1);
+    finish_bank(brief, (W == 32) ? 48 : 16, short_length);
+    if (wide.used_bits() != W) log.error($sformatf("bank 0 uses %0d bits", wide.used_bits()));
+
+    for (int n = 0; n < 4; n++) even_lengths(n, length, wide.enable[n] ? wide.count[n] : 0);
+    even_lengths(4, short_length, 6);
+    even_lengths(5, short_length, 2);
+    // One flipped bit at chain position 0 fails the last shift of every later pattern
+    fault_at(0, 1, 0);
+    fault_at(1, 0, 0);
+    fault_at(4, 3, 0);
+    fault_at(5, 1, 0);
+    load_lengths(nodes);
+    env.program_bank(0, wide);
+    env.program_bank(1, brief);
+
+    // Back to back, every frame ending on a packet end
+    for (int p = 0; p < patterns; p++) mixed_single(0, CAPTURE_BUDGET);
+    env.send();
+    check_fails_drained("compress_capture P = W");
+    for (int p = 0; p < patterns; p++)
+      if (p % 2 == 0) mixed_single(1, CAPTURE_BUDGET);
+      else begin
+        tb_frame frames[$];
+        int counts[$] = '{5, 3};
+        mixed_pattern(1, counts, CAPTURE_BUDGET, frames);
+      end
+    finish_traffic();
+    expect_captures(2 * patterns, "compress_capture");
+
+    // Counts from the stimulus: every pattern after a node's first fails on its last shift
+    out_fails = env.model.out_fail_count[0][1];
+    chain_fails = env.model.fail_count[1][0];
+    if (out_fails != patterns - 1 || chain_fails != patterns - 1)
+      log.error($sformatf(
+                "compress_capture: P = W fail counts %0d (output) and %0d (chain), expected %0d",
+                out_fails,
+                chain_fails,
+                patterns - 1
+                ));
+    if (env.model.out_fail_count[4][1] != patterns - 1 || env.model.fail_count[5][1] != patterns - 1)
+      log.error("compress_capture: short patterns did not fail once each");
+    for (int n = 0; n < 6; n++) begin
+      int last = (n < 4) ? length - 1 : short_length - 1;
+      for (int e = 0; e < env.model.fail_log[n].size(); e++)
+        if (env.model.fail_log[n][e].shift != last)
+          log.error($sformatf(
+                    "compress_capture: node %0d log entry %0d at shift %0d",
+                    n,
+                    e,
+                    env.model.fail_log[n][e].shift
+                    ));
+    end
+    for (int n = 0; n < 6; n++) begin
+      int own = (n < 4) ? length : short_length;
+      if (!wide.enable[n] && !brief.enable[n]) continue;
+      if (env.cores.shift_total[n] != own * patterns || env.cores.capture_total[n] != patterns)
+        log.error($sformatf(
+                  "compress_capture: core %0d took %0d shifts and %0d captures, expected %0d and %0d",
+                  n,
+                  env.cores.shift_total[n],
+                  env.cores.capture_total[n],
+                  own * patterns,
+                  patterns
+                  ));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // RC-3 one node alternating compare and compressed compare
+  // --------------------------------------------------------------------------
+
+  task automatic compress_alternate();
+    int length = 30;
+    int node = 2;
+    int chains = (W == 32) ? 16 : 8;
+    int nodes[$] = '{0, 2};
+    tb_bank plain = new();
+    tb_bank packed_bank = new();
+    bit [31:0] info;
+    bit [31:0] kind;
+    bit [31:0] status;
+    power_up();
+
+    plain.place(0, 5, 0);
+    plain.place(node, chains, 1);
+    finish_bank(plain, 0, length);
+    packed_bank.place(0, 5, 0);
+    packed_bank.place(node, chains, 1, 2, 2);
+    finish_bank(packed_bank, 0, length);
+
+    even_lengths(0, length, 5);
+    for (int c = 0; c < CHAINS; c++) env.set_chain(node, c, (c < chains) ? length - c % 2 * 5 : 0);
+    // Chain 1 fails at shift 24 and chain 6 at shift 20, in outputs 1 and 2 when compressed
+    fault_at(node, 1, 0);
+    fault_at(node, 6, length - 1 - 20);
+    load_lengths(nodes);
+    env.program_bank(0, plain);
+    env.program_bank(1, packed_bank);
+
+    for (int p = 0; p < 6; p++) mixed_single(p % 2);
+    env.send();
+    check_fails_drained("compress_alternate");
+    env.check_registers();
+    if (env.model.fail_count[node][1] != 2 || env.model.out_fail_count[node][1] != 3)
+      log.error($sformatf(
+                "compress_alternate: FAIL_COUNT[1] %0d and OUT_FAIL_COUNT[1] %0d, expected 2 and 3",
+                env.model.fail_count[node][1],
+                env.model.out_fail_count[node][1]
+                ));
+
+    // A clear takes both sets
+    env.apb.write(node_reg(node, 'h004), 1);
+    env.model.clear_node(node);
+    check_fails_drained("compress_alternate after CLEAR");
+    for (int p = 6; p < 10; p++) mixed_single(p % 2);
+    finish_traffic();
+    expect_captures(10, "compress_alternate");
+    if (env.model.fail_count[node][1] != 2 || env.model.out_fail_count[node][1] != 2 ||
+        env.model.fail_count[node][6] != 2 || env.model.out_fail_count[node][2] != 2)
+      log.error("compress_alternate: counts after the clear differ from the stimulus");
+
+    // Log kind from the pattern number: odd numbers ran in compare mode
+    env.apb.read(node_reg(node, 'h000), status);
+    if (status[13:8] == 0) log.error("compress_alternate: empty fail log");
+    for (int e = 0; e < status[13:8]; e++) begin
+      env.apb.read(node_reg(node, 'h800 + 16 * e), info);
+      env.apb.read(node_reg(node, 'h80C + 16 * e), kind);
+      if (kind[0] != (info[16] == 0))
+        log.error($sformatf(
+                  "compress_alternate: log entry %0d of pattern %0d has OUTPUTS %0b",
+                  e,
+                  info[31:16],
+                  kind[0]
+                  ));
+    end
+    if (log_outputs(node) == 0 || log_outputs(node) == env.model.fail_log[node].size())
+      log.error("compress_alternate: the log holds one kind only");
+  endtask
+
+endclass

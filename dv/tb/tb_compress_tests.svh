@@ -63,6 +63,130 @@ class tb_compress_tests extends tb_test_base;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Model check without the design
+  // --------------------------------------------------------------------------
+
+  // Ring steps worked by hand, then the model against the pattern builder on a bank with
+  // every mode: with no fault nothing fails and every compacted output equals its expected
+  // bit, a fault in a masked chain never fails and one in an open chain does.
+  task automatic model_check(tb_bank bank);
+    tb_model model = new(log);
+    tb_rng gen_rng = new(64'(env.seed) + 29);
+    tb_gen gen = new(gen_rng);
+    tb_stream stream = new();
+    tb_frame frames[$];
+    tb_bank cfg = bank.copy();
+    bit [RING_BITS-1:0] state;
+    int compared = 0;
+    int masked_node = -1;
+    int masked_chain = -1;
+    int open_chain = -1;
+
+    // Hand-worked ring steps
+    state = ring_next(32'h1234_5678, 1, 8'h01, 1);
+    if (state != 32'h0004_0002) log.error($sformatf("model check: ring clear and inject 0x%08h", state));
+    state = ring_next(32'h8000_0000, 0, 8'h00, 0);
+    if (state != 32'h0040_0007) log.error($sformatf("model check: ring advance 0x%08h", state));
+    state = ring_next(32'h0000_0001, 0, 8'h80, 7);
+    if (state != 32'h0000_0002) log.error("model check: channel beyond m injected");
+    state = ring_next(32'h0000_0001, 0, 8'h80, 8);
+    if (state != 32'h2000_4002)
+      log.error($sformatf("model check: channel 7 injected as 0x%08h", state));
+    if (ring_phase(32'h0080_0000, 0) != 1 || ring_phase(32'h0080_0400, 0) != 0)
+      log.error("model check: phase shifter taps of chain 0");
+
+    cfg.valid = 1;
+    model.reset();
+    model.set_bank(0, cfg);
+    for (int n = 0; n < NODES; n++)
+      for (int c = 0; c < CHAINS; c++) begin
+        int chain_len = env.model.chain_length[n][c];
+        gen.set_chain_length(n, c, chain_len);
+        model.chain_length[n][c] = chain_len;
+        model.chain[n][c] = gen.golden[n][c];
+        model.fault[n][c].delete();
+        for (int i = 0; i < chain_len; i++) model.fault[n][c].push_back(0);
+      end
+    for (int n = 0; n < NODES && masked_node < 0; n++)
+      if (cfg.enable[n] && cfg.compress[n] && cfg.compare[n] && cfg.xmask[n] != 0) begin
+        masked_node = n;
+        for (int c = 0; c < cfg.count[n]; c++)
+          if (cfg.xmask[n][c]) masked_chain = c;
+          else if (open_chain < 0) open_chain = c;
+      end
+    if (masked_node < 0) log.error("model check: the bank has no masked compressed compare node");
+
+    // Three clean patterns, then a fault in a masked and an open chain from the third capture on
+    expect_flip_pct = 0;
+    gen.mask_pct = 100;
+    for (int p = 0; p < 5; p++) begin
+      tb_pattern item = make_mixed(0, gen, cfg);
+      int counts[$] = '{cfg.pattern_length};
+      frames.delete();
+      gen.split(item, counts, frames);
+      foreach (frames[i]) stream.add_frame(frames[i]);
+    end
+    foreach (stream.items[i])
+      model.push_beat(stream.items[i].data, stream.items[i].frame_id, stream.items[i].index);
+    foreach (model.events[e]) begin
+      beat_t none[$];
+      tb_egress_expect result;
+      if (e == 2 && masked_node >= 0) begin
+        model.fault[masked_node][masked_chain][0] = 1;
+        model.fault[masked_node][open_chain][0] = 1;
+      end
+      result = model.process_delivered(model.events[e], none, 0);
+      if (e >= 3) continue;
+      for (int n = 0; n < NODES; n++) begin
+        if (!cfg.enable[n] || !cfg.compress[n] || !cfg.compare[n]) continue;
+        for (int k = 0; k < cfg.pattern_length; k++)
+          for (int j = 0; j < cfg.outputs(n); j++) begin
+            int position = k * cfg.packet_width + cfg.offset[n] + cfg.channels[n] + 2 * j;
+            int first_beat = model.events[e].start + 2 * FIELD_BEATS;
+            bit expected = model.in_beats[first_beat+position/W][position%W];
+            bit returned = result.payload[position/W][position%W];
+            bit flag = result.payload[(position+1)/W][(position+1)%W];
+            if (returned != expected || flag) begin
+              log.error($sformatf(
+                        "model check: pattern %0d node %0d shift %0d output %0d returned %0b flag %0b, expected %0b",
+                        e,
+                        n,
+                        k,
+                        j,
+                        returned,
+                        flag,
+                        expected
+                        ));
+              return;
+            end
+            compared++;
+          end
+      end
+    end
+    if (compared == 0) log.error("model check: no compressed compare output checked");
+    for (int n = 0; n < NODES; n++)
+      if (n != masked_node && (model.fail_count[n].sum() + model.out_fail_count[n].sum()) != 0)
+        log.error($sformatf("model check: node %0d failed without a fault", n));
+    if (masked_node >= 0) begin
+      int group = open_chain % cfg.outputs(masked_node);
+      if (model.out_fail_count[masked_node][group] != 2 ||
+          model.out_fail_count[masked_node].sum() != 2 || model.fail_count[masked_node].sum() != 0)
+        log.error($sformatf(
+                  "model check: node %0d output %0d counted %0d of 2 fails, %0d in all",
+                  masked_node,
+                  group,
+                  model.out_fail_count[masked_node][group],
+                  model.out_fail_count[masked_node].sum()
+                  ));
+      for (int e = 0; e < model.fail_log[masked_node].size(); e++)
+        if (!model.fail_log[masked_node][e].outputs ||
+            model.fail_log[masked_node][e].vector != chains_t'(1) << group ||
+            model.fail_log[masked_node][e].shift != env.model.chain_length[masked_node][open_chain] - 1)
+          log.error("model check: log entry of the open chain's fail");
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // All four modes in one bank, every q, banked X-masks
   // --------------------------------------------------------------------------
 
@@ -97,6 +221,7 @@ class tb_compress_tests extends tb_test_base;
     finish_bank(second, 0, length);
 
     foreach (nodes[i]) spread_lengths(nodes[i], length, 24);
+    model_check(first);
     inject_faults(0, widest, 6);
     inject_faults(2, 4, 3);
     inject_faults(3, 9, 3);

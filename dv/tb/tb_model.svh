@@ -1007,7 +1007,8 @@ class tb_model;
     end
     bits_out = bits_in;
 
-    if (overrun_allowed && marker && cfg.enable[0] && observed.size() == frame.stop - frame.start)
+    if (overrun_allowed && marker && cfg.enable[0] && !cfg.compress[0] &&
+        observed.size() == frame.stop - frame.start)
       for (int k = 0; k < frame.count; k++) begin
         int position = k * width + cfg.offset[0];
         if (!observed[2*FIELD_BEATS+position/W][position%W]) begin

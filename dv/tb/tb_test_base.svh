@@ -206,7 +206,8 @@ virtual class tb_test_base;
     return make_bank(nodes, chains, modes, W, 40);
   endfunction
 
-  // Node 0 chain 0 returns ones, so packets left unshifted by an overrun are seen
+  // Node 0 chain 0 returns ones, so packets left unshifted by an overrun are seen. The model
+  // reads this only where node 0 is uncompressed.
   task automatic use_marker();
     env.cores.marker = 1;
     env.gen.marker = 1;
@@ -521,12 +522,14 @@ virtual class tb_test_base;
 
   // Pattern for a bank in any mix of the four modes. The generator's golden chains are
   // advanced as gen.make() does, so the two can be mixed in one test.
-  function tb_pattern make_mixed(bit index);
-    tb_bank cfg = env.shadow[index];
-    tb_gen gen = env.gen;
+  function tb_pattern make_mixed(bit index, tb_gen gen = null, tb_bank cfg = null);
     tb_pattern item = new();
-    int length = cfg.pattern_length;
-    int width = cfg.packet_width;
+    int length;
+    int width;
+    if (gen == null) gen = env.gen;
+    if (cfg == null) cfg = env.shadow[index];
+    length = cfg.pattern_length;
+    width = cfg.packet_width;
     item.id = gen.next_pattern_id++;
     item.bank_index = index;
     item.cfg = cfg;

@@ -35,7 +35,7 @@ OUT := $(abspath $(BUILD))
 
 # Design modules that start each simulation run from random state
 framer_relock_MODULES := sw_framer sw_frame_candidate sw_frame_tracker sw_frame_line sw_delin sw_crc32c
-slot_bits_MODULES     := sw_node sw_node_capture sw_node_cmp sw_node_regs sw_node_resp
+slot_bits_MODULES     := sw_node sw_node_capture sw_node_decomp sw_node_cmp sw_node_regs sw_node_resp
 
 .PHONY: all prove cover cover-ci deep sim crc-equiv clean FORCE
 

@@ -22,6 +22,8 @@ rtl/sched/sw_seq_ingest.sv
 rtl/sched/sw_seq_unload.sv
 rtl/sched/sw_seq_issue.sv
 rtl/sched/sw_shift_seq.sv
+rtl/node/sw_node_decomp.sv
+rtl/node/sw_node_compact.sv
 rtl/node/sw_node_cmp.sv
 rtl/node/sw_node_regs.sv
 rtl/node/sw_node_resp.sv

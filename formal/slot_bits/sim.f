@@ -2,6 +2,8 @@
 rtl/sw_pkg.sv
 formal/sw_build_pkg_formal.sv
 rtl/common/sw_ram_1r1w.sv
+rtl/node/sw_node_decomp.sv
+rtl/node/sw_node_compact.sv
 rtl/node/sw_node_cmp.sv
 rtl/node/sw_node_regs.sv
 rtl/node/sw_node_resp.sv

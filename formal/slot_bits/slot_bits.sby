@@ -17,7 +17,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top sw_slot_bits sw_pkg.sv sw_build_pkg_formal.sv sw_ram_1r1w.sv sw_node_cmp.sv sw_node_regs.sv sw_node_resp.sv sw_node_capture.sv sw_node.sv sw_slot_bits.sv
+read_slang -D FORMAL -D SYNTHESIS --top sw_slot_bits sw_pkg.sv sw_build_pkg_formal.sv sw_ram_1r1w.sv sw_node_decomp.sv sw_node_compact.sv sw_node_cmp.sv sw_node_regs.sv sw_node_resp.sv sw_node_capture.sv sw_node.sv sw_slot_bits.sv
 prep -top sw_slot_bits
 
 [files]
@@ -25,6 +25,8 @@ prep -top sw_slot_bits
 ../../rtl/sw_types.svh
 ../sw_build_pkg_formal.sv
 ../../rtl/common/sw_ram_1r1w.sv
+../../rtl/node/sw_node_decomp.sv
+../../rtl/node/sw_node_compact.sv
 ../../rtl/node/sw_node_cmp.sv
 ../../rtl/node/sw_node_regs.sv
 ../../rtl/node/sw_node_resp.sv

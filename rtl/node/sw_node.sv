@@ -38,6 +38,7 @@ module sw_node #(
 
   localparam int unsigned W = CFG.bus_width;
   localparam int unsigned CHAINS = CFG.max_chains;
+  localparam int unsigned CH_MAX = CFG.max_channels;
   localparam int unsigned PHASE_W = $clog2(CFG.packet_max);
   localparam int unsigned PLEN_W = PHASE_W + 1;
   localparam int unsigned COUNT_W = $clog2(CHAINS) + 1;
@@ -53,7 +54,7 @@ module sw_node #(
   localparam int unsigned LOG_DEPTH = 32;
   localparam int unsigned LOG_ADDR_W = $clog2(LOG_DEPTH);
   localparam int unsigned LOG_COUNT_W = LOG_ADDR_W + 1;
-  localparam int unsigned LOG_W = 32 + CHAINS;
+  localparam int unsigned LOG_W = 33 + CHAINS;
   localparam int unsigned FAIL_COUNT_W = 8;
 
   typedef logic signed [POS_W-1:0] pos_t;
@@ -73,6 +74,10 @@ module sw_node #(
   // extra cycle is never seen by a frame.
   logic [1:0]              map_enable;
   logic [1:0]              map_compare;
+  logic [1:0]              map_compress;
+  logic [1:0][        3:0] map_channels;
+  logic [1:0][ CH_MAX-1:0] map_channel_mask;
+  logic [1:0][        1:0] map_qlog;
   logic [1:0][PHASE_W-1:0] map_offset;
   logic [1:0][   PLEN_W:0] map_end;
   logic [1:0][   PLEN_W:0] map_next;
@@ -82,23 +87,46 @@ module sw_node #(
 
   for (genvar b = 0; b < 2; b++) begin : g_map
     logic [COUNT_W+1:0] slot_width;
+    logic [COUNT_W+1:0] channel_count;
+    logic [COUNT_W+1:0] output_count;
+    logic [        1:0] mode;
 
-    assign slot_width = nmap[b].compare ? (COUNT_W + 2)'(3 * nmap[b].count) :
-        (COUNT_W + 2)'(nmap[b].count);
+    assign channel_count = (COUNT_W + 2)'(nmap[b].channels);
+    assign output_count = (COUNT_W + 2)'(1 << nmap[b].qlog);
+    assign mode = {nmap[b].compress, nmap[b].compare};
+
+    always_comb begin
+      case (mode)
+        2'b01:   slot_width = (COUNT_W + 2)'(3 * nmap[b].count);
+        2'b10:   slot_width = (channel_count > output_count) ? channel_count : output_count;
+        2'b11:   slot_width = channel_count + 2 * output_count;
+        default: slot_width = (COUNT_W + 2)'(nmap[b].count);
+      endcase
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        map_enable[b]   <= 1'b0;
-        map_compare[b]  <= 1'b0;
-        map_offset[b]   <= '0;
-        map_end[b]      <= '0;
-        map_next[b]     <= '0;
-        map_next_end[b] <= '0;
-        map_patlen[b]   <= '0;
-        map_chains[b]   <= '0;
+        map_enable[b]       <= 1'b0;
+        map_compare[b]      <= 1'b0;
+        map_compress[b]     <= 1'b0;
+        map_channels[b]     <= '0;
+        map_channel_mask[b] <= '0;
+        map_qlog[b]         <= '0;
+        map_offset[b]       <= '0;
+        map_end[b]          <= '0;
+        map_next[b]         <= '0;
+        map_next_end[b]     <= '0;
+        map_patlen[b]       <= '0;
+        map_chains[b]       <= '0;
       end else begin
         map_enable[b] <= nmap[b].enable;
         map_compare[b] <= nmap[b].compare;
+        map_compress[b] <= nmap[b].compress;
+        map_channels[b] <= nmap[b].channels;
+        map_qlog[b] <= nmap[b].qlog;
+        for (int unsigned i = 0; i < CH_MAX; i++) begin
+          map_channel_mask[b][i] <= (5'(i) < 5'(nmap[b].channels));
+        end
         map_offset[b] <= nmap[b].offset;
         map_end[b] <= (PLEN_W + 1)'(nmap[b].offset) + (PLEN_W + 1)'(slot_width);
         map_next[b] <= (PLEN_W + 1)'(nmap[b].offset) + (PLEN_W + 1)'(bank[b].plen);
@@ -166,29 +194,33 @@ module sw_node #(
   // Stage 1 registers
   // --------------------------------------------------------------------------
 
-  logic              s1_frame;
-  logic              s1_beats;
-  logic              s1_carry;
-  logic              s1_shift;
-  logic              s1_enabled;
-  logic              s1_pattern_start;
-  logic              s1_verdict;
-  logic              s1_commit;
-  logic              s1_invalidate;
-  logic              s1_capture;
-  logic              s1_bank;
-  logic              s1_compare;
-  logic [CHAINS-1:0] s1_chains;
-  logic [ LANES-1:0] s1_data;
-  logic [ LANES-1:0] s1_beat_mask;
-  logic [LANE_W-1:0] s1_rotate_this;
-  logic [LANE_W-1:0] s1_rotate_next;
-  logic [BLOCKS-1:0] s1_select_this_low;
-  logic [BLOCKS-1:0] s1_select_this_high;
-  logic [BLOCKS-1:0] s1_select_next_low;
-  logic [BLOCKS-1:0] s1_select_next_high;
-  logic [ PAT_W-1:0] s1_index;
-  logic [ PAT_W-1:0] s1_remain;
+  logic               s1_frame;
+  logic               s1_beats;
+  logic               s1_carry;
+  logic               s1_shift;
+  logic               s1_enabled;
+  logic               s1_pattern_start;
+  logic               s1_verdict;
+  logic               s1_commit;
+  logic               s1_invalidate;
+  logic               s1_capture;
+  logic               s1_bank;
+  logic               s1_compare;
+  logic               s1_compress;
+  logic               s1_first;
+  logic [        3:0] s1_channels;
+  logic [ CH_MAX-1:0] s1_channel_mask;
+  logic [ CHAINS-1:0] s1_chains;
+  logic [  LANES-1:0] s1_data;
+  logic [  LANES-1:0] s1_beat_mask;
+  logic [ LANE_W-1:0] s1_rotate_this;
+  logic [ LANE_W-1:0] s1_rotate_next;
+  logic [ BLOCKS-1:0] s1_select_this_low;
+  logic [ BLOCKS-1:0] s1_select_this_high;
+  logic [ BLOCKS-1:0] s1_select_next_low;
+  logic [ BLOCKS-1:0] s1_select_next_high;
+  logic [  PAT_W-1:0] s1_index;
+  logic [  PAT_W-1:0] s1_remain;
   logic [ENTRY_W-1:0] s1_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -203,6 +235,7 @@ module sw_node #(
       s1_commit        <= 1'b0;
       s1_invalidate    <= 1'b0;
       s1_capture       <= 1'b0;
+      s1_compress      <= 1'b0;
     end else begin
       s1_frame         <= cmd.frame;
       s1_beats         <= enabled && (cmd.nbeats != 2'd0);
@@ -214,20 +247,24 @@ module sw_node #(
       s1_commit        <= cmd.commit;
       s1_invalidate    <= cmd.invalidate;
       s1_capture       <= cmd.capture;
+      s1_compress      <= map_compress[frame_bank];
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_bank        <= frame_bank;
-    s1_compare     <= map_compare[frame_bank];
-    s1_chains      <= map_chains[frame_bank];
-    s1_data        <= cmd.data;
-    s1_beat_mask   <= beat_mask;
-    s1_rotate_this <= origin_this[LANE_W-1:0];
-    s1_rotate_next <= origin_next[LANE_W-1:0];
-    s1_index       <= index_use;
-    s1_remain      <= remain_use;
-    s1_entry       <= cmd.psn[ENTRY_W-1:0];
+    s1_bank         <= frame_bank;
+    s1_compare      <= map_compare[frame_bank];
+    s1_first        <= (index_use == '0);
+    s1_channels     <= map_channels[frame_bank];
+    s1_channel_mask <= map_channel_mask[frame_bank];
+    s1_chains       <= map_chains[frame_bank];
+    s1_data         <= cmd.data;
+    s1_beat_mask    <= beat_mask;
+    s1_rotate_this  <= origin_this[LANE_W-1:0];
+    s1_rotate_next  <= origin_next[LANE_W-1:0];
+    s1_index        <= index_use;
+    s1_remain       <= remain_use;
+    s1_entry        <= cmd.psn[ENTRY_W-1:0];
     for (int unsigned b = 0; b < BLOCKS; b++) begin
       s1_select_this_low[b]  <= (block_this == BLOCK_W'(b));
       s1_select_this_high[b] <= (block_this + 1'b1 == BLOCK_W'(b));
@@ -280,20 +317,52 @@ module sw_node #(
   // Load and response windows (stage 1)
   // --------------------------------------------------------------------------
 
-  logic [CHAINS-1:0][LEN_W-1:0] chain_len;
-  logic [CHAINS-1:0]            load_enable;
-  logic [CHAINS-1:0]            resp_enable;
-  logic [CHAINS-1:0]            stimulus;
-  logic [CHAINS-1:0]            expected;
-  logic [CHAINS-1:0]            mask;
+  logic [  CHAINS-1:0][LEN_W-1:0] chain_len;
+  logic [  CHAINS-1:0]            load_enable;
+  logic [  CHAINS-1:0]            resp_enable;
+  logic [  CHAINS-1:0]            stimulus;
+  logic [  CHAINS-1:0]            expected;
+  logic [  CHAINS-1:0]            mask;
+
+  // --------------------------------------------------------------------------
+  // Decompressor (stage 1)
+  // --------------------------------------------------------------------------
+
+  // The ring advances at every shift of a compressed-mode frame and at no
+  // other time, so other banks, capture windows and skipped packets leave it.
+  logic                           ring_advance;
+  logic [  CHAINS-1:0]            ring_stimulus;
+  logic [3*CH_MAX-1:0]            output_bits;
+
+  assign ring_advance = s1_shift && s1_compress;
+
+  sw_node_decomp #(
+      .CFG(CFG)
+  ) u_decomp (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .advance (ring_advance),
+      .first   (s1_first),
+      .channels(slot[CH_MAX-1:0] & s1_channel_mask),
+      .stimulus(ring_stimulus)
+  );
+
+  // Expected value and mask of output j from slot bits m + 2j and m + 2j + 1
+  assign output_bits = slot[3*CH_MAX-1:0] >> s1_channels;
 
   always_comb begin
     for (int unsigned c = 0; c < CHAINS; c++) begin
       load_enable[c] = (chain_len[c] >= s1_remain) && s1_chains[c];
       resp_enable[c] = (chain_len[c] > s1_index) && s1_chains[c];
-      stimulus[c] = s1_compare ? slot[3*c] : slot[c];
-      expected[c] = slot[3*c+1];
-      mask[c] = s1_compare && slot[3*c+2];
+      if (s1_compress) begin
+        stimulus[c] = ring_stimulus[c];
+        expected[c] = (c < CH_MAX) && output_bits[2*(c%CH_MAX)];
+        mask[c] = (c < CH_MAX) && s1_compare && output_bits[2*(c%CH_MAX)+1];
+      end else begin
+        stimulus[c] = s1_compare ? slot[3*c] : slot[c];
+        expected[c] = slot[3*c+1];
+        mask[c] = s1_compare && slot[3*c+2] && s1_chains[c];
+      end
     end
   end
 
@@ -326,33 +395,37 @@ module sw_node #(
   // Stage 2 and 3 registers
   // --------------------------------------------------------------------------
 
-  logic              s2_shift;
-  logic              s2_enabled;
-  logic              s2_pattern_start;
-  logic              s2_verdict;
-  logic              s2_commit;
-  logic              s2_invalidate;
-  logic              s2_capture;
-  logic              s2_bank;
-  logic [CHAINS-1:0] s2_expected;
-  logic [CHAINS-1:0] s2_mask;
-  logic [CHAINS-1:0] s2_resp_enable;
-  logic [ PAT_W-1:0] s2_index;
+  logic               s2_shift;
+  logic               s2_enabled;
+  logic               s2_pattern_start;
+  logic               s2_verdict;
+  logic               s2_commit;
+  logic               s2_invalidate;
+  logic               s2_capture;
+  logic               s2_bank;
+  logic               s2_compress;
+  logic               s2_compare;
+  logic [ CHAINS-1:0] s2_expected;
+  logic [ CHAINS-1:0] s2_mask;
+  logic [ CHAINS-1:0] s2_resp_enable;
+  logic [  PAT_W-1:0] s2_index;
   logic [ENTRY_W-1:0] s2_entry;
 
-  logic              s3_shift;
-  logic              s3_enabled;
-  logic              s3_pattern_start;
-  logic              s3_verdict;
-  logic              s3_commit;
-  logic              s3_invalidate;
-  logic              s3_capture;
-  logic              s3_bank;
-  logic [CHAINS-1:0] s3_expected;
-  logic [CHAINS-1:0] s3_mask;
-  logic [CHAINS-1:0] s3_resp_enable;
-  logic [CHAINS-1:0] s3_scan_out;
-  logic [ PAT_W-1:0] s3_index;
+  logic               s3_shift;
+  logic               s3_enabled;
+  logic               s3_pattern_start;
+  logic               s3_verdict;
+  logic               s3_commit;
+  logic               s3_invalidate;
+  logic               s3_capture;
+  logic               s3_bank;
+  logic               s3_compress;
+  logic               s3_compare;
+  logic [ CHAINS-1:0] s3_expected;
+  logic [ CHAINS-1:0] s3_mask;
+  logic [ CHAINS-1:0] s3_resp_enable;
+  logic [ CHAINS-1:0] s3_scan_out;
+  logic [  PAT_W-1:0] s3_index;
   logic [ENTRY_W-1:0] s3_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -364,6 +437,8 @@ module sw_node #(
       s2_commit        <= 1'b0;
       s2_invalidate    <= 1'b0;
       s2_capture       <= 1'b0;
+      s2_compress      <= 1'b0;
+      s2_compare       <= 1'b0;
       s3_shift         <= 1'b0;
       s3_enabled       <= 1'b0;
       s3_pattern_start <= 1'b0;
@@ -371,6 +446,8 @@ module sw_node #(
       s3_commit        <= 1'b0;
       s3_invalidate    <= 1'b0;
       s3_capture       <= 1'b0;
+      s3_compress      <= 1'b0;
+      s3_compare       <= 1'b0;
     end else begin
       s2_shift         <= s1_shift;
       s2_enabled       <= s1_enabled;
@@ -379,6 +456,8 @@ module sw_node #(
       s2_commit        <= s1_commit;
       s2_invalidate    <= s1_invalidate;
       s2_capture       <= s1_capture;
+      s2_compress      <= s1_compress;
+      s2_compare       <= s1_compare;
       s3_shift         <= s2_shift;
       s3_enabled       <= s2_enabled;
       s3_pattern_start <= s2_pattern_start;
@@ -386,6 +465,8 @@ module sw_node #(
       s3_commit        <= s2_commit;
       s3_invalidate    <= s2_invalidate;
       s3_capture       <= s2_capture;
+      s3_compress      <= s2_compress;
+      s3_compare       <= s2_compare;
     end
   end
 
@@ -393,7 +474,7 @@ module sw_node #(
   // cycle is the response before the chain moves.
   always_ff @(posedge clk) begin
     s2_expected    <= expected;
-    s2_mask        <= mask & s1_chains;
+    s2_mask        <= mask;
     s2_resp_enable <= resp_enable;
     s2_index       <= s1_index;
     s2_entry       <= s1_entry;
@@ -418,6 +499,9 @@ module sw_node #(
   logic                                     clear;
   logic                                     clear_timeout;
   logic [     CHAINS-1:0][FAIL_COUNT_W-1:0] fail_count;
+  logic [     CH_MAX-1:0][FAIL_COUNT_W-1:0] out_fail_count;
+  logic [     CH_MAX-1:0]                   outputs;
+  logic [     CH_MAX-1:0]                   out_fail;
   logic                                     log_full;
   logic [LOG_COUNT_W-1:0]                   log_count;
   logic                                     log_rd_en;
@@ -427,28 +511,34 @@ module sw_node #(
   sw_node_cmp #(
       .CFG(CFG)
   ) u_cmp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .shift        (s3_shift),
-      .scan_out     (s3_scan_out),
-      .resp_enable  (s3_resp_enable),
-      .expected     (s3_expected),
-      .mask         (s3_mask),
-      .shift_index  (s3_index),
-      .pattern_start(s3_pattern_start),
-      .verdict      (s3_verdict),
-      .commit       (s3_commit),
-      .unload_valid (unload_valid),
-      .resp         (resp),
-      .fail         (fail),
-      .cmp_fail     (cmp_fail),
-      .clear        (clear),
-      .fail_count   (fail_count),
-      .log_full     (log_full),
-      .log_count    (log_count),
-      .log_rd_en    (log_rd_en),
-      .log_rd_entry (log_rd_entry),
-      .log_rd_data  (log_rd_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .shift         (s3_shift),
+      .compress      (s3_compress),
+      .scan_out      (s3_scan_out),
+      .xmask         (nmap[s3_bank].xmask),
+      .qlog          (map_qlog[s3_bank]),
+      .resp_enable   (s3_resp_enable),
+      .expected      (s3_expected),
+      .mask          (s3_mask),
+      .shift_index   (s3_index),
+      .pattern_start (s3_pattern_start),
+      .verdict       (s3_verdict),
+      .commit        (s3_commit),
+      .unload_valid  (unload_valid),
+      .resp          (resp),
+      .fail          (fail),
+      .outputs       (outputs),
+      .out_fail      (out_fail),
+      .cmp_fail      (cmp_fail),
+      .clear         (clear),
+      .fail_count    (fail_count),
+      .out_fail_count(out_fail_count),
+      .log_full      (log_full),
+      .log_count     (log_count),
+      .log_rd_en     (log_rd_en),
+      .log_rd_entry  (log_rd_entry),
+      .log_rd_data   (log_rd_data)
   );
 
   // --------------------------------------------------------------------------
@@ -460,21 +550,27 @@ module sw_node #(
       .unload_t(unload_t),
       .reply_t (reply_t)
   ) u_resp (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .write       (s3_shift),
-      .entry       (s3_entry),
-      .bank        (s3_bank),
-      .resp        (resp),
-      .fail        (fail),
-      .unload      (cmd.unload),
-      .map_enable  (map_enable),
-      .map_compare (map_compare),
-      .map_offset  (map_offset),
-      .map_end     (map_end),
-      .map_next    (map_next),
-      .map_next_end(map_next_end),
-      .reply       (reply)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .write         (s3_shift),
+      .entry         (s3_entry),
+      .bank          (s3_bank),
+      .resp          (resp),
+      .fail          (fail),
+      .write_compress(s3_compress),
+      .write_compare (s3_compare),
+      .write_channels(map_channels[s3_bank]),
+      .outputs       (outputs),
+      .out_fail      (out_fail),
+      .unload        (cmd.unload),
+      .map_enable    (map_enable),
+      .map_compare   (map_compare),
+      .map_compress  (map_compress),
+      .map_offset    (map_offset),
+      .map_end       (map_end),
+      .map_next      (map_next),
+      .map_next_end  (map_next_end),
+      .reply         (reply)
   );
 
   // --------------------------------------------------------------------------
@@ -538,6 +634,7 @@ module sw_node #(
       .log_full      (log_full),
       .log_count     (log_count),
       .fail_count    (fail_count),
+      .out_fail_count(out_fail_count),
       .log_rd_en     (log_rd_en),
       .log_rd_entry  (log_rd_entry),
       .log_rd_data   (log_rd_data),
@@ -561,8 +658,7 @@ module sw_node #(
   assert property (@(posedge clk) disable iff (!rst_n)
       core_req.shift |-> !core_rsp.capture_ack || timeout);
   a_no_shift_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      core_req.shift |-> !capture_window);
+  assert property (@(posedge clk) disable iff (!rst_n) core_req.shift |-> !capture_window);
   a_capture_after_last_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd.capture && enabled |-> index_next == map_patlen[frame_bank]);
@@ -581,6 +677,63 @@ module sw_node #(
   assert property (@(posedge clk) disable iff (!rst_n) core_req.shift |-> s2_shift);
   a_quiet_scan_in :
   assert property (@(posedge clk) disable iff (!rst_n) !core_req.shift |-> core_req.scan_in == '0);
+
+  // Ring and core timing, alike in every mode
+  a_advance_with_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_advance |-> s1_shift);
+  a_ring_only_on_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) !ring_advance |=> $stable(u_decomp.state));
+  a_shift_after_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enabled && cmd.ends |=> s1_shift ##1 core_req.shift);
+  a_shift_from_command :
+  assert property (@(posedge clk) disable iff (!rst_n) core_req.shift |-> $past(
+      s1_shift
+  ) && $past(
+      enabled && cmd.ends, 2
+  ));
+  a_capture_after_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd.capture && enabled |-> ##3 core_req.capture_req && !core_req.shift);
+  a_capture_from_command :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      core_req.capture_req
+  ) |-> $past(
+      s2_capture
+  ) && $past(
+      cmd.capture && enabled, 3
+  ));
+
+  // Reply lanes
+  a_reply_inside_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) (reply.data & ~reply.own) == '0);
+
+  // Once a chain that is not taken out by its X-mask has shifted out an
+  // unknown value, the window may return it, so the check stops there.
+  logic [CHAINS-1:0] unknown_scan_out;
+  logic              unmasked_unknown;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CHAINS; c++) begin
+      unknown_scan_out[c] = $isunknown(s3_scan_out[c] & s3_resp_enable[c]);
+    end
+  end
+
+  initial unmasked_unknown = 1'b0;
+  always @(posedge clk) begin
+    if (s3_shift && |(unknown_scan_out & ~(s3_compress ? nmap[s3_bank].xmask : '0))) begin
+      unmasked_unknown <= 1'b1;
+    end
+  end
+
+  a_known_compressed_compare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_shift && s3_compress && (unknown_scan_out & ~nmap[s3_bank].xmask) == '0 |->
+      !$isunknown(
+      {outputs, out_fail, fail}
+  ));
+  a_known_reply :
+  assert property (@(posedge clk) disable iff (!rst_n) !unmasked_unknown |-> !$isunknown(reply));
 `endif
 
 endmodule

@@ -10,11 +10,12 @@ module sw_node_regs #(
     parameter type cfg_req_t = sw_pkg::sw_cfg_req_t,
     parameter type cfg_rsp_t = sw_pkg::sw_cfg_rsp_t,
     localparam int unsigned CHAINS = CFG.max_chains,
+    localparam int unsigned CH_MAX = CFG.max_channels,
     localparam int unsigned LEN_W = sw_pkg::SW_CHAINLEN_W,
     localparam int unsigned LOG_DEPTH = 32,
     localparam int unsigned LOG_ADDR_W = $clog2(LOG_DEPTH),
     localparam int unsigned LOG_COUNT_W = LOG_ADDR_W + 1,
-    localparam int unsigned LOG_W = 32 + CHAINS,
+    localparam int unsigned LOG_W = 33 + CHAINS,
     localparam int unsigned COUNT_W = 8
 ) (
     input  logic                                    clk,
@@ -29,6 +30,7 @@ module sw_node_regs #(
     input  logic                                    log_full,
     input  logic     [LOG_COUNT_W-1:0]              log_count,
     input  logic     [     CHAINS-1:0][COUNT_W-1:0] fail_count,
+    input  logic     [     CH_MAX-1:0][COUNT_W-1:0] out_fail_count,
     output logic                                    log_rd_en,
     output logic     [ LOG_ADDR_W-1:0]              log_rd_entry,
     input  logic     [      LOG_W-1:0]              log_rd_data,
@@ -46,6 +48,7 @@ module sw_node_regs #(
   localparam int unsigned OFFSET_W = SW_NODE_SPAN_W;
   localparam int unsigned CHAIN_W = $clog2(CHAINS);
   localparam int unsigned LC_INDEX_W = CHAIN_W + 1;
+  localparam int unsigned OUT_W = $clog2(CH_MAX);
   localparam logic [SW_ADDR_W-OFFSET_W-1:0] WINDOW = SW_BASE_NODE[SW_ADDR_W-1:OFFSET_W] +
       (SW_ADDR_W - OFFSET_W)'(INDEX);
 
@@ -53,13 +56,14 @@ module sw_node_regs #(
   localparam logic [OFFSET_W-1:0] OFF_CTRL = 12'h004;
   localparam logic [OFFSET_W-1:0] OFF_CHAIN_LEN = 12'h100;
   localparam logic [OFFSET_W-1:0] OFF_FAIL_COUNT = 12'h400;
+  localparam logic [OFFSET_W-1:0] OFF_OUT_FAIL_COUNT = 12'h500;
   localparam logic [OFFSET_W-1:0] OFF_LOG = 12'h800;
 
   typedef enum logic [1:0] {
     LOG_INFO    = 2'd0,
     LOG_FAIL_LO = 2'd1,
     LOG_FAIL_HI = 2'd2,
-    LOG_HOLE    = 2'd3
+    LOG_KIND    = 2'd3
   } log_word_e;
 
   // --------------------------------------------------------------------------
@@ -105,9 +109,11 @@ module sw_node_regs #(
   logic                    is_ctrl;
   logic                    is_len;
   logic                    is_count;
+  logic                    is_out_count;
   logic                    is_log;
   logic                    misaligned;
   logic      [CHAIN_W-1:0] chain_sel;
+  logic      [  OUT_W-1:0] output_sel;
   log_word_e               log_word;
   logic                    decode_err;
   logic                    len_write;
@@ -116,15 +122,18 @@ module sw_node_regs #(
 
   assign misaligned = (access_offset[1:0] != 2'b00);
   assign chain_sel = access_offset[CHAIN_W+1:2];
+  assign output_sel = access_offset[OUT_W+1:2];
   assign is_status = (access_offset == OFF_STATUS);
   assign is_ctrl = (access_offset == OFF_CTRL);
   assign is_len = !misaligned && (access_offset[OFFSET_W-1:8] == OFF_CHAIN_LEN[OFFSET_W-1:8]) &&
       ({1'b0, access_offset[7:2]} < 7'(CHAINS));
   assign is_count = !misaligned && (access_offset[OFFSET_W-1:8] == OFF_FAIL_COUNT[OFFSET_W-1:8]) &&
       ({1'b0, access_offset[7:2]} < 7'(CHAINS));
+  assign is_out_count = !misaligned &&
+      (access_offset[OFFSET_W-1:8] == OFF_OUT_FAIL_COUNT[OFFSET_W-1:8]) &&
+      ({1'b0, access_offset[7:2]} < 7'(CH_MAX));
   assign log_word = log_word_e'(access_offset[3:2]);
-  assign is_log = !misaligned && (access_offset[OFFSET_W-1:9] == OFF_LOG[OFFSET_W-1:9]) &&
-      (log_word != LOG_HOLE);
+  assign is_log = !misaligned && (access_offset[OFFSET_W-1:9] == OFF_LOG[OFFSET_W-1:9]);
 
   assign len_write = access_valid && access_write && is_len;
   assign len_refused = len_write && any_in_use;
@@ -132,7 +141,7 @@ module sw_node_regs #(
 
   always_comb begin
     decode_err = 1'b1;
-    if (is_status || is_count || is_log) decode_err = access_write;
+    if (is_status || is_count || is_out_count || is_log) decode_err = access_write;
     else if (is_ctrl || is_len) decode_err = 1'b0;
   end
 
@@ -194,6 +203,8 @@ module sw_node_regs #(
         direct_rdata[LEN_W-1:0] = chain_len[chain_sel];
       end else if (is_count) begin
         direct_rdata[COUNT_W-1:0] = fail_count[chain_sel];
+      end else if (is_out_count) begin
+        direct_rdata[COUNT_W-1:0] = out_fail_count[output_sel];
       end
     end
   end
@@ -216,7 +227,7 @@ module sw_node_regs #(
     end
   end
 
-  // Log entry layout: pattern number, shift index, fail vector
+  // Log entry layout: pattern number, shift index, OUTPUTS, fail vector
   assign log_wide = log_rd_data;
   assign log_fail = 64'(log_wide[CHAINS-1:0]);
 
@@ -227,6 +238,7 @@ module sw_node_regs #(
         LOG_INFO: log_rdata = log_wide[LOG_W-1-:32];
         LOG_FAIL_LO: log_rdata = log_fail[31:0];
         LOG_FAIL_HI: log_rdata = log_fail[63:32];
+        LOG_KIND: log_rdata = 32'(log_wide[CHAINS]);
         default: log_rdata = '0;
       endcase
     end

@@ -7,6 +7,7 @@ module sw_node_resp #(
     parameter type unload_t = sw_build_pkg::unload_t,
     parameter type reply_t = sw_build_pkg::reply_t,
     localparam int unsigned CHAINS = CFG.max_chains,
+    localparam int unsigned CH_MAX = CFG.max_channels,
     localparam int unsigned PHASE_W = $clog2(CFG.packet_max),
     localparam int unsigned PLEN_W = PHASE_W + 1,
     localparam int unsigned ENTRY_W = $clog2(sw_pkg::SW_WINDOW)
@@ -16,15 +17,21 @@ module sw_node_resp #(
     input  logic                               write,
     input  logic    [ENTRY_W-1:0]              entry,
     input  logic                               bank,
-    input  logic    [CHAINS-1:0]               resp,
-    input  logic    [CHAINS-1:0]               fail,
-    input  unload_t [       1:0]               unload,
-    input  logic    [       1:0]               map_enable,
-    input  logic    [       1:0]               map_compare,
-    input  logic    [       1:0][PHASE_W-1:0]  map_offset,
-    input  logic    [       1:0][   PLEN_W:0]  map_end,
-    input  logic    [       1:0][   PLEN_W:0]  map_next,
-    input  logic    [       1:0][ PLEN_W+1:0]  map_next_end,
+    input  logic    [ CHAINS-1:0]              resp,
+    input  logic    [ CHAINS-1:0]              fail,
+    input  logic                               write_compress,
+    input  logic                               write_compare,
+    input  logic    [        3:0]              write_channels,
+    input  logic    [ CH_MAX-1:0]              outputs,
+    input  logic    [ CH_MAX-1:0]              out_fail,
+    input  unload_t [        1:0]              unload,
+    input  logic    [        1:0]              map_enable,
+    input  logic    [        1:0]              map_compare,
+    input  logic    [        1:0]              map_compress,
+    input  logic    [        1:0][PHASE_W-1:0] map_offset,
+    input  logic    [        1:0][   PLEN_W:0] map_end,
+    input  logic    [        1:0][   PLEN_W:0] map_next,
+    input  logic    [        1:0][ PLEN_W+1:0] map_next_end,
     output reply_t                             reply
 );
 
@@ -104,6 +111,29 @@ module sw_node_resp #(
   endfunction
 
   // --------------------------------------------------------------------------
+  // Compressed slot image
+  // --------------------------------------------------------------------------
+
+  // A compressed node stores its returned slot bits in the response field,
+  // placed as in stream mode, which the field holds because m + 2q is at most
+  // 3 x CH_MAX. Its fail field stays zero.
+  logic [2*CH_MAX-1:0] out_pairs;
+  logic [  CHAINS-1:0] compressed_image;
+  logic [  CHAINS-1:0] write_resp;
+  logic [  CHAINS-1:0] write_fail;
+
+  always_comb begin
+    for (int unsigned j = 0; j < CH_MAX; j++) begin
+      out_pairs[2*j]   = outputs[j];
+      out_pairs[2*j+1] = out_fail[j];
+    end
+  end
+
+  assign compressed_image = write_compare ? (CHAINS'(out_pairs) << write_channels) : CHAINS'(outputs);
+  assign write_resp = write_compress ? compressed_image : resp;
+  assign write_fail = write_compress ? '0 : fail;
+
+  // --------------------------------------------------------------------------
   // Window entries
   // --------------------------------------------------------------------------
 
@@ -112,7 +142,7 @@ module sw_node_resp #(
   logic [ENTRIES-1:0][CHAINS-1:0] entry_resp;
   logic [ENTRIES-1:0][CHAINS-1:0] entry_fail;
   logic [ENTRIES-1:0]             entry_freed;
-  logic [ ENTRY_W-1:0]            write_entry;
+  logic [ENTRY_W-1:0]             write_entry;
 
   assign write_entry = entry;
 
@@ -130,8 +160,8 @@ module sw_node_resp #(
     always_ff @(posedge clk) begin
       if (written) begin
         entry_bank[e] <= bank;
-        entry_resp[e] <= resp;
-        entry_fail[e] <= fail;
+        entry_resp[e] <= write_resp;
+        entry_fail[e] <= write_fail;
       end
     end
   end
@@ -160,25 +190,23 @@ module sw_node_resp #(
       assign origin_next = pos_t'(unload[u].phase) - pos_t'(map_next[b]);
 
       always_comb begin
-        by_bank[b]                   = '0;
-        by_bank[b].valid             = unload[u].valid;
-        by_bank[b].bank              = 1'(b);
-        by_bank[b].compare           = map_compare[b];
-        by_bank[b].done              = unload[u].valid && unload[u].done && unload[u].shifted[0];
-        by_bank[b].this_part.entry   = unload[u].psn[ENTRY_W-1:0];
+        by_bank[b] = '0;
+        by_bank[b].valid = unload[u].valid;
+        by_bank[b].bank = 1'(b);
+        by_bank[b].compare = map_compare[b] && !map_compress[b];
+        by_bank[b].done = unload[u].valid && unload[u].done && unload[u].shifted[0];
+        by_bank[b].this_part.entry = unload[u].psn[ENTRY_W-1:0];
         by_bank[b].this_part.shifted = unload[u].shifted[0];
-        by_bank[b].this_part.low     = lane_bound(pos_t'(map_offset[b]) - pos_t'(unload[u].phase));
-        by_bank[b].this_part.high    = own_this ? lane_bound(
-            pos_t'(map_end[b]) - pos_t'(unload[u].phase)
-        ) : '0;
-        by_bank[b].this_part.shift   = extract_shift(origin_this);
-        by_bank[b].next_part.entry   = ENTRY_W'(unload[u].psn + 1'b1);
+        by_bank[b].this_part.low = lane_bound(pos_t'(map_offset[b]) - pos_t'(unload[u].phase));
+        by_bank[b].this_part.high = own_this ?
+            lane_bound(pos_t'(map_end[b]) - pos_t'(unload[u].phase)) : '0;
+        by_bank[b].this_part.shift = extract_shift(origin_this);
+        by_bank[b].next_part.entry = ENTRY_W'(unload[u].psn + 1'b1);
         by_bank[b].next_part.shifted = unload[u].shifted[1];
-        by_bank[b].next_part.low     = lane_bound(pos_t'(map_next[b]) - pos_t'(unload[u].phase));
-        by_bank[b].next_part.high    = own_next ? lane_bound(
-            pos_t'(map_next_end[b]) - pos_t'(unload[u].phase)
-        ) : '0;
-        by_bank[b].next_part.shift   = extract_shift(origin_next);
+        by_bank[b].next_part.low = lane_bound(pos_t'(map_next[b]) - pos_t'(unload[u].phase));
+        by_bank[b].next_part.high = own_next ?
+            lane_bound(pos_t'(map_next_end[b]) - pos_t'(unload[u].phase)) : '0;
+        by_bank[b].next_part.shift = extract_shift(origin_next);
       end
     end
 
@@ -221,14 +249,14 @@ module sw_node_resp #(
   logic [1:0][W-1:0] read_own;
 
   for (genvar u = 0; u < 2; u++) begin : g_extract
-    part_t             part_this;
-    part_t             part_next;
-    logic [SLOT_W-1:0] image_this;
-    logic [SLOT_W-1:0] image_next;
-    logic [     W-1:0] own_this;
-    logic [     W-1:0] own_next;
-    logic [     W-1:0] data_this;
-    logic [     W-1:0] data_next;
+    part_t              part_this;
+    part_t              part_next;
+    logic  [SLOT_W-1:0] image_this;
+    logic  [SLOT_W-1:0] image_next;
+    logic  [     W-1:0] own_this;
+    logic  [     W-1:0] own_next;
+    logic  [     W-1:0] data_this;
+    logic  [     W-1:0] data_next;
 
     assign part_this = at_read[u].this_part;
     assign part_next = at_read[u].next_part;
@@ -282,9 +310,11 @@ module sw_node_resp #(
 `ifndef SYNTHESIS
   // Reply exactly L_U cycles after its unload
   a_reply_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$past(unload[0].valid, SW_NODE_UNL_LAT) && !$past(unload[1].valid, SW_NODE_UNL_LAT)
-      |-> reply == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      unload[0].valid, SW_NODE_UNL_LAT
+  ) && !$past(
+      unload[1].valid, SW_NODE_UNL_LAT
+  ) |-> reply == '0);
   initial begin
     a_reply_stages : assert (SW_NODE_UNL_LAT == READ_STAGE + 2);
   end
@@ -296,6 +326,15 @@ module sw_node_resp #(
       (g_extract[1].own_this & g_extract[1].own_next) == '0);
   a_reply_inside_own :
   assert property (@(posedge clk) disable iff (!rst_n) (reply.data & ~reply.own) == '0);
+  initial begin
+    a_image_fits : assert (3 * CH_MAX <= CHAINS);
+  end
+  a_known_image :
+  assert property (@(posedge clk) disable iff (!rst_n) write && write_compress && !$isunknown(
+      {write_compare, write_channels, outputs, out_fail}
+  ) |-> !$isunknown(
+      write_resp
+  ));
   a_write_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       write |-> !entry_valid[write_entry] || entry_freed[write_entry]);
@@ -306,6 +345,16 @@ module sw_node_resp #(
         at_read[u].valid && at_read[u].this_part.shifted && at_read[u].this_part.high != '0 |->
         entry_valid[at_read[u].this_part.entry] &&
         entry_bank[at_read[u].this_part.entry] == at_read[u].bank);
+    a_known_read :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+        at_read[u]
+    ) && (!at_read[u].this_part.shifted || !$isunknown(
+        {entry_resp[at_read[u].this_part.entry], entry_fail[at_read[u].this_part.entry]}
+    )) && (!at_read[u].next_part.shifted || !$isunknown(
+        {entry_resp[at_read[u].next_part.entry], entry_fail[at_read[u].next_part.entry]}
+    )) |-> !$isunknown(
+        {read_data[u], read_own[u]}
+    ));
     a_shifted_next_valid :
     assert property (@(posedge clk) disable iff (!rst_n)
         at_read[u].valid && at_read[u].next_part.shifted && at_read[u].next_part.high != '0 |->

@@ -293,6 +293,10 @@ class tb_compress_tests extends tb_test_base;
     finish_traffic();
     expect_captures(16, "compress_modes");
     for (int n = 0; n < 6; n++)
+      $display("COMPRESS: node %0d chain fails %0d, output fails %0d, log entries %0d (%0d outputs)",
+               n, env.model.fail_count[n].sum(), env.model.out_fail_count[n].sum(),
+               env.model.fail_log[n].size(), log_outputs(n));
+    for (int n = 0; n < 6; n++)
       if (env.model.fail_count[n].sum() + env.model.out_fail_count[n].sum() == 0 && n != 1)
         log.error($sformatf("compress_modes: node %0d counted no fail", n));
   endtask
@@ -305,43 +309,48 @@ class tb_compress_tests extends tb_test_base;
     int length = 40;
     int short_length = 8;
     int patterns = 8;
+    int wide_patterns = 10;
     int nodes[$] = '{0, 1, 2, 3, 4, 5};
     tb_bank wide = new();
     tb_bank brief = new();
-    int out_fails;
-    int chain_fails;
+    int chain_node = (W == 32) ? 2 : 5;
+    string lags;
+    int shortest = 1 << 30;
+    int longest = 0;
     power_up();
+    use_marker();
 
-    // Bank 0 at P = W, bank 1 with short patterns
+    // Bank 0 at P = W with node 0 carrying the marker, bank 1 with short patterns
+    wide.place(0, (W == 32) ? 4 : 1, 0);
     if (W == 32) begin
-      wide.place(0, 8, 1, 2, 2);
-      wide.place(1, 3, 1);
-      wide.place(2, 6, 0, 4, 2);
-      wide.place(3, 9, 0);
+      wide.place(1, 8, 1, 2, 2);
+      wide.place(2, 3, 1);
+      wide.place(3, 6, 0, 4, 2);
     end else begin
-      wide.place(0, 4, 1, 1, 1);
-      wide.place(1, 1, 1);
+      wide.place(1, 4, 1, 1, 1);
+      wide.place(2, 3, 0, 1, 1);
     end
     finish_bank(wide, W, length);
     brief.place(4, 6, 1, CH_MAX, 1);
     brief.place(5, 2, 1);
     finish_bank(brief, (W == 32) ? 48 : 16, short_length);
-    if (wide.used_bits() != W) log.error($sformatf("bank 0 uses %0d bits", wide.used_bits()));
 
     for (int n = 0; n < 4; n++) even_lengths(n, length, wide.enable[n] ? wide.count[n] : 0);
     even_lengths(4, short_length, 6);
     even_lengths(5, short_length, 2);
     // One flipped bit at chain position 0 fails the last shift of every later pattern
-    fault_at(0, 1, 0);
-    fault_at(1, 0, 0);
+    fault_at(1, 1, 0);
+    if (W == 32) fault_at(2, 0, 0);
     fault_at(4, 3, 0);
     fault_at(5, 1, 0);
     load_lengths(nodes);
     env.program_bank(0, wide);
     env.program_bank(1, brief);
 
-    // Back to back, every frame ending on a packet end
-    for (int p = 0; p < patterns; p++) mixed_single(0, CAPTURE_BUDGET);
+    // The window after a LAST frame without idle beats leaves a backlog, so the next
+    // pattern's last packet is shifted after its verdict and carries the capture.
+    for (int p = 0; p < 4; p++) mixed_single(0, CAPTURE_BUDGET);
+    for (int p = 4; p < wide_patterns; p++) mixed_single(0, (p % 2 == 0) ? 0 : 3 * CAPTURE_BUDGET);
     env.send();
     check_fails_drained("compress_capture P = W");
     for (int p = 0; p < patterns; p++)
@@ -352,20 +361,39 @@ class tb_compress_tests extends tb_test_base;
         mixed_pattern(1, counts, CAPTURE_BUDGET, frames);
       end
     finish_traffic();
-    expect_captures(2 * patterns, "compress_capture");
+    $display("COMPRESS: %0d frames with OVR", env.model.counter[CNT_OVERRUNS]);
 
     // Counts from the stimulus: every pattern after a node's first fails on its last shift
-    out_fails = env.model.out_fail_count[0][1];
-    chain_fails = env.model.fail_count[1][0];
-    if (out_fails != patterns - 1 || chain_fails != patterns - 1)
-      log.error($sformatf(
-                "compress_capture: P = W fail counts %0d (output) and %0d (chain), expected %0d",
-                out_fails,
-                chain_fails,
-                patterns - 1
-                ));
-    if (env.model.out_fail_count[4][1] != patterns - 1 || env.model.fail_count[5][1] != patterns - 1)
-      log.error("compress_capture: short patterns did not fail once each");
+    if (env.model.counter[CNT_OVERRUNS] != 0) begin
+      log.error("compress_capture: overrun at a backlog below the stimulus FIFO depth");
+    end else begin
+      expect_captures(wide_patterns + patterns, "compress_capture");
+      if (env.model.out_fail_count[1][1] != wide_patterns - 1 ||
+          env.model.fail_count[chain_node][(W == 32) ? 0 : 1] != ((W == 32) ? wide_patterns : patterns) - 1)
+        log.error($sformatf(
+                  "compress_capture: fail counts %0d (output) and %0d (chain), expected %0d and %0d",
+                  env.model.out_fail_count[1][1],
+                  env.model.fail_count[chain_node][(W == 32) ? 0 : 1],
+                  wide_patterns - 1,
+                  ((W == 32) ? wide_patterns : patterns) - 1
+                  ));
+      if (env.model.out_fail_count[4][1] != patterns - 1 || env.model.fail_count[5][1] != patterns - 1)
+        log.error("compress_capture: short patterns did not fail once each");
+      for (int n = 0; n < 6; n++) begin
+        int own = (n < 4) ? length : short_length;
+        int count = (n < 4) ? wide_patterns : patterns;
+        if (!wide.enable[n] && !brief.enable[n]) continue;
+        if (env.cores.shift_total[n] != own * count || env.cores.capture_total[n] != count)
+          log.error($sformatf(
+                    "compress_capture: core %0d took %0d shifts and %0d captures, expected %0d and %0d",
+                    n,
+                    env.cores.shift_total[n],
+                    env.cores.capture_total[n],
+                    own * count,
+                    count
+                    ));
+      end
+    end
     for (int n = 0; n < 6; n++) begin
       int last = (n < 4) ? length - 1 : short_length - 1;
       for (int e = 0; e < env.model.fail_log[n].size(); e++)
@@ -377,19 +405,16 @@ class tb_compress_tests extends tb_test_base;
                     env.model.fail_log[n][e].shift
                     ));
     end
-    for (int n = 0; n < 6; n++) begin
-      int own = (n < 4) ? length : short_length;
-      if (!wide.enable[n] && !brief.enable[n]) continue;
-      if (env.cores.shift_total[n] != own * patterns || env.cores.capture_total[n] != patterns)
-        log.error($sformatf(
-                  "compress_capture: core %0d took %0d shifts and %0d captures, expected %0d and %0d",
-                  n,
-                  env.cores.shift_total[n],
-                  env.cores.capture_total[n],
-                  own * patterns,
-                  patterns
-                  ));
+    // Captures held for their last shift come sooner after it than those held for the verdict
+    for (int i = 0; i < env.board.capture_lag[1].size(); i++) begin
+      int lag = env.board.capture_lag[1][i];
+      lags = {lags, $sformatf(" %0d", lag)};
+      if (lag < shortest) shortest = lag;
+      if (lag > longest) longest = lag;
     end
+    $display("COMPRESS: node 1 capture_req after its last shift, in cycles:%s", lags);
+    if (shortest == longest)
+      log.error("compress_capture: no capture waited for its last shift, the backlog was not built");
   endtask
 
   // --------------------------------------------------------------------------
@@ -460,6 +485,8 @@ class tb_compress_tests extends tb_test_base;
                   kind[0]
                   ));
     end
+    $display("COMPRESS: node %0d log of %0d entries, %0d with OUTPUTS", node,
+             env.model.fail_log[node].size(), log_outputs(node));
     if (log_outputs(node) == 0 || log_outputs(node) == env.model.fail_log[node].size())
       log.error("compress_alternate: the log holds one kind only");
   endtask

@@ -46,6 +46,8 @@ class tb_scoreboard;
   // Shifts taken from each core, with the cycles of the latest ones
   int shifts_taken[NODES];
   longint recent_shift[NODES][$];
+  // Cycles from the last shift before each capture_req to the request
+  int capture_lag[NODES][$];
   bit [31:0] observed_records[$];
   bit [31:0] last_record_header;
   bit record_seen;
@@ -190,6 +192,7 @@ class tb_scoreboard;
         tb_capture_event expected = model.expect_capture[n].pop_front();
         int shifts_expected = model.expect_capture_shifts[n].pop_front();
         int shifts_before = shifts_before_cycle(n, seen.cycle);
+        capture_lag[n].push_back(int'(seen.cycle - last_shift_before(n, seen.cycle)));
         if (shifts_before != shifts_expected)
           log.error($sformatf(
                     "node %0d capture %0d: %0d shifts before capture_req, expected %0d",
@@ -247,6 +250,16 @@ class tb_scoreboard;
     for (int i = 0; i < cores.shifts[node].size(); i++)
     if (cores.shifts[node][i].cycle < cycle) total++;
     return total;
+  endfunction
+
+  function longint last_shift_before(int node, longint cycle);
+    longint last = 0;
+    for (int i = 0; i < recent_shift[node].size(); i++)
+    if (recent_shift[node][i] < cycle) last = recent_shift[node][i];
+    for (int i = 0; i < cores.shifts[node].size(); i++)
+    if (cores.shifts[node][i].cycle < cycle && cores.shifts[node][i].cycle > last)
+      last = cores.shifts[node][i].cycle;
+    return last;
   endfunction
 
   function string decode_record(bit [31:0] status);
@@ -312,6 +325,7 @@ class tb_scoreboard;
       model.expect_capture_shifts[n].delete();
       shifts_taken[n] = 0;
       recent_shift[n].delete();
+      capture_lag[n].delete();
     end
     observed_records.delete();
     record_seen = 0;

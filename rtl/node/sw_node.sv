@@ -206,10 +206,6 @@ module sw_node #(
   logic               s1_capture;
   logic               s1_bank;
   logic               s1_compare;
-  logic               s1_compress;
-  logic               s1_first;
-  logic [        3:0] s1_channels;
-  logic [ CH_MAX-1:0] s1_channel_mask;
   logic [ CHAINS-1:0] s1_chains;
   logic [  LANES-1:0] s1_data;
   logic [  LANES-1:0] s1_beat_mask;
@@ -235,7 +231,6 @@ module sw_node #(
       s1_commit        <= 1'b0;
       s1_invalidate    <= 1'b0;
       s1_capture       <= 1'b0;
-      s1_compress      <= 1'b0;
     end else begin
       s1_frame         <= cmd.frame;
       s1_beats         <= enabled && (cmd.nbeats != 2'd0);
@@ -247,24 +242,20 @@ module sw_node #(
       s1_commit        <= cmd.commit;
       s1_invalidate    <= cmd.invalidate;
       s1_capture       <= cmd.capture;
-      s1_compress      <= map_compress[frame_bank];
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_bank         <= frame_bank;
-    s1_compare      <= map_compare[frame_bank];
-    s1_first        <= (index_use == '0);
-    s1_channels     <= map_channels[frame_bank];
-    s1_channel_mask <= map_channel_mask[frame_bank];
-    s1_chains       <= map_chains[frame_bank];
-    s1_data         <= cmd.data;
-    s1_beat_mask    <= beat_mask;
-    s1_rotate_this  <= origin_this[LANE_W-1:0];
-    s1_rotate_next  <= origin_next[LANE_W-1:0];
-    s1_index        <= index_use;
-    s1_remain       <= remain_use;
-    s1_entry        <= cmd.psn[ENTRY_W-1:0];
+    s1_bank        <= frame_bank;
+    s1_compare     <= map_compare[frame_bank];
+    s1_chains      <= map_chains[frame_bank];
+    s1_data        <= cmd.data;
+    s1_beat_mask   <= beat_mask;
+    s1_rotate_this <= origin_this[LANE_W-1:0];
+    s1_rotate_next <= origin_next[LANE_W-1:0];
+    s1_index       <= index_use;
+    s1_remain      <= remain_use;
+    s1_entry       <= cmd.psn[ENTRY_W-1:0];
     for (int unsigned b = 0; b < BLOCKS; b++) begin
       s1_select_this_low[b]  <= (block_this == BLOCK_W'(b));
       s1_select_this_high[b] <= (block_this + 1'b1 == BLOCK_W'(b));
@@ -317,22 +308,35 @@ module sw_node #(
   // Load and response windows (stage 1)
   // --------------------------------------------------------------------------
 
-  logic [  CHAINS-1:0][LEN_W-1:0] chain_len;
-  logic [  CHAINS-1:0]            load_enable;
-  logic [  CHAINS-1:0]            resp_enable;
-  logic [  CHAINS-1:0]            stimulus;
-  logic [  CHAINS-1:0]            expected;
-  logic [  CHAINS-1:0]            mask;
+  logic [CHAINS-1:0][LEN_W-1:0] chain_len;
+  logic [CHAINS-1:0]            load_enable;
+  logic [CHAINS-1:0]            resp_enable;
+  logic [CHAINS-1:0]            stimulus;
+  logic [CHAINS-1:0]            expected;
+  logic [CHAINS-1:0]            mask;
 
   // --------------------------------------------------------------------------
   // Decompressor (stage 1)
   // --------------------------------------------------------------------------
 
+  // The mode fields are selected with the registered bank, because the
+  // command's bank already drives the stage 0 adders through a deep buffer
+  // tree.
+  logic                         s1_compress;
+  logic                         s1_first;
+  logic [       3:0]            s1_channels;
+  logic [CH_MAX-1:0]            s1_channel_mask;
+
+  assign s1_compress = map_compress[s1_bank];
+  assign s1_first = (s1_index == '0);
+  assign s1_channels = map_channels[s1_bank];
+  assign s1_channel_mask = map_channel_mask[s1_bank];
+
   // The ring advances at every shift of a compressed-mode frame and at no
   // other time, so other banks, capture windows and skipped packets leave it.
-  logic                           ring_advance;
-  logic [  CHAINS-1:0]            ring_stimulus;
-  logic [3*CH_MAX-1:0]            output_bits;
+  logic                ring_advance;
+  logic [  CHAINS-1:0] ring_stimulus;
+  logic [3*CH_MAX-1:0] output_bits;
 
   assign ring_advance = s1_shift && s1_compress;
 

@@ -95,9 +95,11 @@ module tb_node;
         32'h008,
         32'h0FC,
         OFF_CHAIN_LEN + 4 * CHAINS,
-        OFF_FAIL_COUNT + 4 * CHAINS,
-        OFF_LOG + 12,
-        OFF_LOG + 16 * 31 + 12,
+        (CHAINS < 64) ? OFF_FAIL_COUNT + 4 * CHAINS : OFF_OUT_FAIL_COUNT + 4 * CH_MAX + 4,
+        OFF_OUT_FAIL_COUNT + 4 * CH_MAX,
+        OFF_OUT_FAIL_COUNT + 'hFC,
+        32'h600,
+        OFF_LOG + 16 * 32,
         32'hA00,
         32'hFFC,
         32'h102,
@@ -112,6 +114,10 @@ module tb_node;
     env.check(value == 0, "CHAIN_LEN after reset");
     env.reg_read(OFF_FAIL_COUNT, value);
     env.check(value == 0, "FAIL_COUNT after reset");
+    env.reg_read(OFF_OUT_FAIL_COUNT + 4 * (CH_MAX - 1), value);
+    env.check(value == 0, "OUT_FAIL_COUNT after reset");
+    env.reg_read(OFF_LOG + 12, value);
+    env.check(value == 0, "LOG_KIND of an empty log");
     env.reg_read(OFF_CTRL, value);
     env.check(value == 0, "NODE_CTRL reads zero");
 
@@ -142,6 +148,8 @@ module tb_node;
     env.reg_write(OFF_FAIL_COUNT, 1, 1'b1);
     env.reg_write(OFF_LOG, 1, 1'b1);
     env.reg_write(OFF_LOG + 4, 1, 1'b1);
+    env.reg_write(OFF_OUT_FAIL_COUNT, 1, 1'b1);
+    env.reg_write(OFF_LOG + 12, 1, 1'b1);
     foreach (holes[i]) begin
       env.reg_access(0, NODE_BASE + holes[i], 0, 4'hF, value, err);
       env.check(err, $sformatf("read of hole %h without error", holes[i]));
@@ -213,6 +221,53 @@ module tb_node;
       stop_traffic();
       env.check_registers();
     end
+    env.end_test();
+  endtask
+
+  // Bank 0 holds a compressed map. Bank 1 holds an uncompressed map, or a
+  // compressed map of the other kind, so patterns of both banks interleave
+  // in one node and its ring.
+  task automatic test_compressed(string name, int configs, bit compare0, int fail_percent,
+                                 int overrun_percent, int bad_crc_percent);
+    env.begin_test(name);
+    for (int n = 0; n < configs; n++) begin
+      env.random_compressed_bank(0, compare0, env.random(1, 24));
+      if (n % 2 == 0) env.random_bank(1, env.random(0, 1) == 1, env.random(1, 24));
+      else env.random_compressed_bank(1, !compare0, env.random(1, 24));
+      env.ticks(2);
+      env.program_lengths(0, env.random(0, 1) == 1);
+      start_traffic();
+      run_traffic(env.random(4, 10), 3, fail_percent, overrun_percent, bad_crc_percent, -1);
+      stop_traffic();
+      env.check_registers();
+    end
+    env.end_test();
+  endtask
+
+  // Compare mode in bank 0 and compressed compare in bank 1 alternate in one
+  // node, so chain and output fails commit in turn and must count apart.
+  task automatic test_count_kinds();
+    env.begin_test("chain and output fail counts apart");
+    env.set_bank(0, 3 * W, 6);
+    env.set_map(0, 1'b1, 1'b1, W / 3, 0);
+    env.set_bank(1, 3 * W, 6);
+    env.set_map(1, 1'b1, 1'b1, W / 3, 1);
+    env.nmap[1].compress = 1'b1;
+    env.nmap[1].channels = 4'(CH_MAX);
+    env.nmap[1].qlog = 2'($clog2(CH_MAX));
+    env.ticks(2);
+    env.program_lengths(0, 1'b0);
+    start_traffic();
+    env.mask_percent = 100;
+    for (int p = 0; p < 12; p++) begin
+      env.wait_commands();
+      env.add_pattern(p % 2, 1, 1'b1, -1, 30, -1);
+    end
+    env.mask_percent = 85;
+    stop_traffic();
+    env.check_registers();
+    env.check(env.out_fail_count[0] > 0 && env.fail_count[0] > 0,
+              "both kinds of fail should have counted");
     env.end_test();
   endtask
 
@@ -453,6 +508,9 @@ module tb_node;
     test_traffic("stream mode", 6, 1'b0, 1'b0, 0, 0, 10, 1'b0);
     test_traffic("compare mode", 6, 1'b1, 1'b1, 8, 0, 15, 1'b0);
     test_traffic("mixed modes with overruns", 6, 1'b1, 1'b0, 8, 25, 10, 1'b0);
+    test_compressed("compressed stream", 6, 1'b0, 0, 10, 10);
+    test_compressed("compressed compare", 8, 1'b1, 10, 15, 10);
+    test_count_kinds();
     test_phase_near_p();
     test_timeout();
     test_disabled_bank();

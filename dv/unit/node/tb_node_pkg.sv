@@ -26,15 +26,99 @@ package tb_node_pkg;
   localparam int unsigned OFF_CTRL = 'h004;
   localparam int unsigned OFF_CHAIN_LEN = 'h100;
   localparam int unsigned OFF_FAIL_COUNT = 'h400;
+  localparam int unsigned OFF_OUT_FAIL_COUNT = 'h500;
   localparam int unsigned OFF_LOG = 'h800;
 
+  // Decompressor constants, tables 8.6a and 8.6b of the interface
+  // specification in its row order
+  localparam int unsigned RING_BITS = 32;
+  localparam int RING_POLY_TERMS[3] = '{1, 2, 22};
+  localparam int RING_INJECT[8][2] = '{
+      '{1, 18},
+      '{5, 22},
+      '{9, 26},
+      '{13, 30},
+      '{17, 2},
+      '{21, 6},
+      '{25, 10},
+      '{29, 14}
+  };
+  localparam int RING_TAPS[64][3] = '{
+      '{4, 10, 23},
+      '{9, 10, 28},
+      '{1, 6, 29},
+      '{1, 10, 23},
+      '{0, 4, 10},
+      '{13, 16, 29},
+      '{9, 22, 24},
+      '{6, 11, 27},
+      '{21, 29, 30},
+      '{8, 12, 29},
+      '{10, 20, 24},
+      '{16, 18, 31},
+      '{4, 18, 25},
+      '{1, 4, 18},
+      '{12, 19, 29},
+      '{4, 6, 26},
+      '{16, 26, 28},
+      '{1, 13, 21},
+      '{6, 16, 31},
+      '{1, 14, 21},
+      '{24, 26, 29},
+      '{8, 20, 28},
+      '{1, 4, 13},
+      '{11, 19, 24},
+      '{6, 8, 11},
+      '{4, 15, 29},
+      '{11, 18, 20},
+      '{2, 7, 27},
+      '{14, 20, 29},
+      '{3, 15, 30},
+      '{7, 8, 20},
+      '{5, 10, 30},
+      '{4, 9, 25},
+      '{8, 17, 19},
+      '{15, 22, 31},
+      '{3, 4, 25},
+      '{6, 20, 22},
+      '{5, 24, 31},
+      '{9, 14, 16},
+      '{16, 22, 25},
+      '{4, 26, 27},
+      '{8, 18, 31},
+      '{14, 16, 26},
+      '{10, 19, 28},
+      '{0, 7, 9},
+      '{17, 18, 21},
+      '{7, 10, 20},
+      '{9, 17, 26},
+      '{6, 8, 10},
+      '{3, 10, 14},
+      '{3, 14, 23},
+      '{5, 8, 21},
+      '{10, 15, 18},
+      '{0, 1, 10},
+      '{3, 7, 20},
+      '{4, 14, 22},
+      '{13, 15, 31},
+      '{4, 15, 31},
+      '{4, 20, 25},
+      '{6, 22, 23},
+      '{11, 15, 17},
+      '{11, 23, 26},
+      '{8, 13, 26},
+      '{5, 10, 13}
+  };
+
   typedef bit [CHAINS-1:0] vec_t;
+  typedef bit [CH_MAX-1:0] out_t;
   typedef bit [P_MAX-1:0] packet_t;
 
   typedef struct {
     int   pattern;
     int   index;
     vec_t fail;
+    bit   outputs;
   } log_entry_t;
 
   typedef struct {
@@ -61,6 +145,7 @@ package tb_node_pkg;
     bit   enabled;
     bit   shift;
     int   index;
+    bit   compress;
     vec_t scan_in;
     vec_t expected;
     vec_t mask;
@@ -164,78 +249,82 @@ package tb_node_pkg;
   // --------------------------------------------------------------------------
 
   class tb_env;
-    virtual tb_node_if vif;
-    tb_core            core;
+    virtual tb_node_if                 vif;
+    tb_core                            core;
 
     // Configuration
-    bank_t             bank                 [     2];
-    nmap_t             nmap                 [     2];
-    int                len                  [CHAINS];
-    bit                any_in_use;
+    bank_t                             bank                 [     2];
+    nmap_t                             nmap                 [     2];
+    int                                len                  [CHAINS];
+    bit                                any_in_use;
 
     // Stimulus queues
-    item_t             items                [     $];
-    beat_t             beats                [     $];
-    packet_t           packets[int];
-    int                resolved[int];
-    bit                shifted[int];
-    int                next_psn;
-    int                block_until;
-    bit                traffic;
-    int                idle_percent;
-    int                request_idle_percent;
-    int                mask_percent;
+    item_t                             items                [     $];
+    beat_t                             beats                [     $];
+    packet_t                           packets[int];
+    int                                resolved[int];
+    bit                                shifted[int];
+    int                                next_psn;
+    int                                block_until;
+    bit                                traffic;
+    int                                idle_percent;
+    int                                request_idle_percent;
+    int                                mask_percent;
 
     // Issue-order state
-    int                issue_bank;
-    int                issue_index;
-    record_t           records              [     $];
+    int                                issue_bank;
+    int                                issue_index;
+    record_t                           records              [     $];
 
     // Reference state, updated at the compare stage
-    int                pattern;
-    bit                unload_valid;
-    vec_t              pending;
-    vec_t              counted;
-    int                fail_count           [CHAINS];
-    log_entry_t        log_committed        [     $];
-    log_entry_t        log_pending          [     $];
-    vec_t              resp_store[int];
-    vec_t              fail_store[int];
-    bit                timeout_sticky;
-    bit                mirror               [CHAINS] [$];
-    bit                start_content        [CHAINS] [$];
+    int                                pattern;
+    bit                                unload_valid;
+    vec_t                              pending;
+    vec_t                              counted;
+    int                                fail_count           [CHAINS];
+    out_t                              out_pending;
+    out_t                              out_counted;
+    int                                out_fail_count       [CH_MAX];
+    bit                [RING_BITS-1:0] ring;
+    log_entry_t                        log_committed        [     $];
+    log_entry_t                        log_pending          [     $];
+    vec_t                              resp_store[int];
+    vec_t                              fail_store[int];
+    bit                                timeout_sticky;
+    bit                                mirror               [CHAINS] [$];
+    bit                                start_content        [CHAINS] [$];
 
     // Expected outputs
-    int                cmp_fail_at          [     $];
-    expect_t           replies              [     $];
-    int                busy_from;
-    int                busy_until;
-    int                timeout_set_at;
-    int                timeout_clear_at;
-    bit                timeout_now;
-    int                clear_at;
-    int                clear_timeout_at;
-    int                len_written_at       [     $];
+    int                                cmp_fail_at          [     $];
+    expect_t                           replies              [     $];
+    int                                busy_from;
+    int                                busy_until;
+    int                                timeout_set_at;
+    int                                timeout_clear_at;
+    bit                                timeout_now;
+    int                                clear_at;
+    int                                clear_timeout_at;
+    int                                len_written_at       [     $];
 
     // Configuration bus
-    sw_cfg_req_t       cfg_drive;
-    sw_cfg_rsp_t       cfg_seen;
-    bit                lencheck_start;
-    bit                lencheck_bank;
+    sw_cfg_req_t                       cfg_drive;
+    sw_cfg_rsp_t                       cfg_seen;
+    bit                                lencheck_start;
+    bit                                lencheck_bank;
 
     // Results
-    int                errors;
-    int                checks;
-    int                passed;
-    int                failed;
-    string             test_name;
-    int                test_errors;
-    int                stat_shifts;
-    int                stat_fails;
-    int                stat_commits;
-    int                stat_replies;
-    int                stat_captures;
-    int                stat_timeouts;
+    int                                errors;
+    int                                checks;
+    int                                passed;
+    int                                failed;
+    string                             test_name;
+    int                                test_errors;
+    int                                stat_shifts;
+    int                                stat_fails;
+    int                                stat_commits;
+    int                                stat_replies;
+    int                                stat_captures;
+    int                                stat_timeouts;
 
     function new(virtual tb_node_if vif);
       this.vif = vif;
@@ -275,7 +364,24 @@ package tb_node_pkg;
     endfunction
 
     function int slot_width(int b);
+      int m;
+      int q;
+      m = int'(nmap[b].channels);
+      q = 1 << nmap[b].qlog;
+      if (nmap[b].compress) return nmap[b].compare ? m + 2 * q : ((m > q) ? m : q);
       return nmap[b].compare ? 3 * int'(nmap[b].count) : int'(nmap[b].count);
+    endfunction
+
+    // Compacted output j of one shift, from the chain responses of the shift
+    function out_t compact(int b, vec_t resp);
+      out_t outputs;
+      int   q;
+      outputs = '0;
+      q = 1 << nmap[b].qlog;
+      for (int c = 0; c < int'(nmap[b].count); c++) begin
+        if (!nmap[b].xmask[c]) outputs[c%q] ^= resp[c];
+      end
+      return outputs;
     endfunction
 
     function void begin_test(string name);
@@ -299,6 +405,10 @@ package tb_node_pkg;
       pending = '0;
       counted = '0;
       for (int c = 0; c < CHAINS; c++) fail_count[c] = 0;
+      out_pending = '0;
+      out_counted = '0;
+      for (int j = 0; j < CH_MAX; j++) out_fail_count[j] = 0;
+      ring = '0;
       log_committed.delete();
       log_pending.delete();
       resp_store.delete();
@@ -426,17 +536,22 @@ package tb_node_pkg;
       // Unload replies
       reply_due = 0;
       while (replies.size() > 0 && replies[0].due == now) begin
-        expect_t        reply;
-        logic [2*W-1:0] data;
-        logic [2*W-1:0] own;
+        expect_t           reply;
+        logic    [2*W-1:0] data;
+        logic    [2*W-1:0] own;
         reply = replies.pop_front();
         data  = '0;
         own   = '0;
         for (int lane = 0; lane < reply.lanes; lane++) predict(reply.beat[lane], lane, data, own);
         check(vif.reply.own === own, $sformatf("reply own %h expected %h", vif.reply.own, own));
         check(vif.reply.data === data, $sformatf(
-              "reply data %h expected %h (psn %0d phase %0d next %b)", vif.reply.data, data,
-              reply.beat[0].psn, reply.beat[0].phase, reply.beat[0].has_next));
+              "reply data %h expected %h (psn %0d phase %0d next %b)",
+              vif.reply.data,
+              data,
+              reply.beat[0].psn,
+              reply.beat[0].phase,
+              reply.beat[0].has_next
+              ));
         stat_replies++;
         reply_due = 1;
       end
@@ -478,6 +593,7 @@ package tb_node_pkg;
       if (cmd.frame && cmd.first) begin
         pattern = (pattern + 1) % 65536;
         counted = '0;
+        out_counted = '0;
       end
 
       if (record.shift) begin
@@ -493,17 +609,53 @@ package tb_node_pkg;
                 (resp[c] != record.expected[c]);
           end
         end
-        resp_store[record.psn] = resp;
-        fail_store[record.psn] = fail;
-        pending |= fail;
-        if (fail != '0) begin
-          stat_fails++;
-          if (log_committed.size() + log_pending.size() < LOG_DEPTH) begin
-            log_entry_t entry;
-            entry.pattern = pattern;
-            entry.index = record.index;
-            entry.fail = fail;
-            log_pending.push_back(entry);
+        if (record.compress) begin
+          out_t outputs;
+          out_t out_fail;
+          vec_t image;
+          int   m;
+          m = int'(nmap[record.bank].channels);
+          outputs = compact(record.bank, resp);
+          out_fail = '0;
+          image = '0;
+          for (int j = 0; j < (1 << nmap[record.bank].qlog); j++) begin
+            out_fail[j] = unload_valid && nmap[record.bank].compare && record.mask[j] &&
+                (outputs[j] != record.expected[j]);
+            if (nmap[record.bank].compare) begin
+              image[m+2*j]   = outputs[j];
+              image[m+2*j+1] = out_fail[j];
+            end else begin
+              image[j] = outputs[j];
+            end
+          end
+          resp_store[record.psn] = image;
+          fail_store[record.psn] = '0;
+          out_pending |= out_fail;
+          if (out_fail != '0) begin
+            stat_fails++;
+            if (log_committed.size() + log_pending.size() < LOG_DEPTH) begin
+              log_entry_t entry;
+              entry.pattern = pattern;
+              entry.index = record.index;
+              entry.fail = vec_t'(out_fail);
+              entry.outputs = 1;
+              log_pending.push_back(entry);
+            end
+          end
+        end else begin
+          resp_store[record.psn] = resp;
+          fail_store[record.psn] = fail;
+          pending |= fail;
+          if (fail != '0) begin
+            stat_fails++;
+            if (log_committed.size() + log_pending.size() < LOG_DEPTH) begin
+              log_entry_t entry;
+              entry.pattern = pattern;
+              entry.index = record.index;
+              entry.fail = fail;
+              entry.outputs = 0;
+              log_pending.push_back(entry);
+            end
           end
         end
         for (int c = 0; c < CHAINS; c++) begin
@@ -521,10 +673,15 @@ package tb_node_pkg;
             if (pending[c] && !counted[c] && fail_count[c] < 255) fail_count[c]++;
           end
           counted |= pending;
+          for (int j = 0; j < CH_MAX; j++) begin
+            if (out_pending[j] && !out_counted[j] && out_fail_count[j] < 255) out_fail_count[j]++;
+          end
+          out_counted |= out_pending;
           foreach (log_pending[i]) log_committed.push_back(log_pending[i]);
-          if (pending != '0) cmp_fail_at.push_back(record.t + VRD_LAT);
+          if (pending != '0 || out_pending != '0) cmp_fail_at.push_back(record.t + VRD_LAT);
         end
         pending = '0;
+        out_pending = '0;
         log_pending.delete();
       end
 
@@ -548,6 +705,9 @@ package tb_node_pkg;
         pending = '0;
         counted = '0;
         for (int c = 0; c < CHAINS; c++) fail_count[c] = 0;
+        out_pending = '0;
+        out_counted = '0;
+        for (int j = 0; j < CH_MAX; j++) out_fail_count[j] = 0;
         log_committed.delete();
         log_pending.delete();
         while (cmp_fail_at.size() > 0 && cmp_fail_at[cmp_fail_at.size()-1] == now + 1) begin
@@ -581,8 +741,7 @@ package tb_node_pkg;
         item = items[0];
         gate = 1;
         // Window credit: the oldest beat not yet unloaded holds its entry
-        if (item.ends_psn >= 0 && beats.size() > 0 &&
-            item.ends_psn - beats[0].psn >= int'(WINDOW))
+        if (item.ends_psn >= 0 && beats.size() > 0 && item.ends_psn - beats[0].psn >= int'(WINDOW))
           gate = 0;
         if (gate) begin
           void'(items.pop_front());
@@ -595,8 +754,11 @@ package tb_node_pkg;
         expect_t reply;
         reply.due   = now + int'(UNL_LAT);
         reply.lanes = 0;
-        while (reply.lanes < 2 && beats.size() > 0 && resolved.exists(beats[0].psn_last) &&
-               resolved[beats[0].psn_last] <= now && (reply.lanes == 0 || random(0, 1) == 1)) begin
+        while (reply.lanes < 2 && beats.size() > 0 && resolved.exists(
+            beats[0].psn_last
+        ) && resolved[beats[0].psn_last] <= now && (reply.lanes == 0 || random(
+            0, 1
+        ) == 1)) begin
           reply.beat[reply.lanes] = beats.pop_front();
           request(reply.beat[reply.lanes], reply.lanes);
           reply.lanes++;
@@ -629,15 +791,42 @@ package tb_node_pkg;
         count = int'(nmap[issue_bank].count);
         compare = nmap[issue_bank].compare;
         record.index = issue_index;
-        for (int c = 0; c < count; c++) begin
-          bit stimulus;
-          stimulus = compare ? bits[offset+3*c] : bits[offset+c];
-          if (issue_index + len[c] >= int'(bank[issue_bank].patlen)) begin
-            record.scan_in[c] = stimulus;
+        record.compress = nmap[issue_bank].compress;
+        if (record.compress) begin
+          bit [RING_BITS-1:0] next;
+          int m;
+          m = int'(nmap[issue_bank].channels);
+          if (issue_index == 0) ring = '0;
+          next = '0;
+          next[0] = ring[RING_BITS-1];
+          for (int i = 1; i < RING_BITS; i++) next[i] = ring[i-1];
+          foreach (RING_POLY_TERMS[i]) next[RING_POLY_TERMS[i]] ^= ring[RING_BITS-1];
+          for (int i = 0; i < m; i++) begin
+            next[RING_INJECT[i][0]] ^= bits[offset+i];
+            next[RING_INJECT[i][1]] ^= bits[offset+i];
           end
-          if (compare) begin
-            record.expected[c] = bits[offset+3*c+1];
-            record.mask[c] = bits[offset+3*c+2];
+          ring = next;
+          for (int c = 0; c < count; c++) begin
+            if (issue_index + len[c] >= int'(bank[issue_bank].patlen)) begin
+              record.scan_in[c] = ring[RING_TAPS[c][0]] ^ ring[RING_TAPS[c][1]] ^
+                  ring[RING_TAPS[c][2]];
+            end
+          end
+          for (int j = 0; j < (1 << nmap[issue_bank].qlog); j++) begin
+            record.expected[j] = bits[offset+m+2*j];
+            record.mask[j] = bits[offset+m+2*j+1];
+          end
+        end else begin
+          for (int c = 0; c < count; c++) begin
+            bit stimulus;
+            stimulus = compare ? bits[offset+3*c] : bits[offset+c];
+            if (issue_index + len[c] >= int'(bank[issue_bank].patlen)) begin
+              record.scan_in[c] = stimulus;
+            end
+            if (compare) begin
+              record.expected[c] = bits[offset+3*c+1];
+              record.mask[c] = bits[offset+3*c+2];
+            end
           end
         end
         issue_index++;
@@ -693,14 +882,13 @@ package tb_node_pkg;
       vif.cmd.unload[lane] = unload;
     endfunction
 
-    function void predict(beat_t beat, int lane, ref logic [2*W-1:0] data,
-                          ref logic [2*W-1:0] own);
+    function void predict(beat_t beat, int lane, ref logic [2*W-1:0] data, ref logic [2*W-1:0] own);
       int plen;
       int offset;
       int width;
-      plen = int'(bank[beat.bank].plen);
+      plen   = int'(bank[beat.bank].plen);
       offset = int'(nmap[beat.bank].offset);
-      width = slot_width(beat.bank);
+      width  = slot_width(beat.bank);
       for (int j = 0; j < W; j++) begin
         int position;
         int psn;
@@ -716,10 +904,9 @@ package tb_node_pkg;
           continue;
         end
         if (!nmap[beat.bank].enable || slot_bit < 0 || slot_bit >= width) continue;
-        own[lane*W+j]  = 1'b1;
-        data[lane*W+j] = shifted.exists(psn) && response_bit(
-            psn, slot_bit, nmap[beat.bank].compare
-        );
+        own[lane*W+j] = 1'b1;
+        data[lane*W+j] = shifted.exists(psn) &&
+            response_bit(psn, slot_bit, nmap[beat.bank].compare && !nmap[beat.bank].compress);
       end
     endfunction
 
@@ -747,7 +934,21 @@ package tb_node_pkg;
       bits = '0;
       for (int i = 0; i < int'(bank[b].plen); i++) bits[i] = 1'($urandom_range(1, 0));
       offset = int'(nmap[b].offset);
-      if (nmap[b].enable && nmap[b].compare) begin
+      if (nmap[b].enable && nmap[b].compare && nmap[b].compress) begin
+        vec_t predicted;
+        out_t outputs;
+        int   m;
+        m = int'(nmap[b].channels);
+        predicted = '0;
+        for (int c = 0; c < int'(nmap[b].count); c++) begin
+          predicted[c] = (index < len[c]) ? start_content[c][len[c]-1-index] : 1'b0;
+        end
+        outputs = compact(b, predicted);
+        for (int j = 0; j < (1 << nmap[b].qlog); j++) begin
+          bits[offset+m+2*j]   = outputs[j] ^ (random(0, 99) < fail_percent);
+          bits[offset+m+2*j+1] = (random(0, 99) < mask_percent);
+        end
+      end else if (nmap[b].enable && nmap[b].compare) begin
         for (int c = 0; c < int'(nmap[b].count); c++) begin
           bit predicted;
           predicted = (index < len[c]) ? start_content[c][len[c]-1-index] : 1'b0;
@@ -1018,6 +1219,11 @@ package tb_node_pkg;
         check(value == fail_count[c], $sformatf(
               "FAIL_COUNT[%0d] %0d expected %0d", c, value, fail_count[c]));
       end
+      for (int j = 0; j < CH_MAX; j++) begin
+        reg_read(OFF_OUT_FAIL_COUNT + 4 * j, value);
+        check(value == out_fail_count[j], $sformatf(
+              "OUT_FAIL_COUNT[%0d] %0d expected %0d", j, value, out_fail_count[j]));
+      end
       for (int e = 0; e < LOG_DEPTH; e++) begin
         bit live;
         log_entry_t entry;
@@ -1034,6 +1240,9 @@ package tb_node_pkg;
         if (live || e < 2) begin
           reg_read(OFF_LOG + 16 * e + 8, value);
           check(value == wide[63:32], $sformatf("LOG_FAIL_HI[%0d]", e));
+          reg_read(OFF_LOG + 16 * e + 12, value);
+          check(value == 32'(entry.outputs), $sformatf(
+                "LOG_KIND[%0d] %h expected %0d", e, value, entry.outputs));
         end
       end
     endtask
@@ -1074,6 +1283,33 @@ package tb_node_pkg;
       offset = random(0, plen - width);
       set_bank(b, plen, patlen);
       set_map(b, 1'b1, compare, count, offset);
+    endfunction
+
+    // Random compressed map: m, q <= n and an X-mask that often takes some
+    // chains out
+    function void random_compressed_bank(int b, bit compare, int patlen);
+      int count;
+      int qlog;
+      int m;
+      int width;
+      int offset;
+      int plen;
+      count = random(1, CHAINS);
+      qlog  = random(0, $clog2(CH_MAX));
+      while ((1 << qlog) > count) qlog--;
+      m = random(1, CH_MAX);
+      width = compare ? m + 2 * (1 << qlog) : ((m > (1 << qlog)) ? m : (1 << qlog));
+      plen = width + random(0, 3 * W);
+      if (plen < W) plen = W;
+      if (plen > int'(P_MAX)) plen = P_MAX;
+      offset = random(0, plen - width);
+      set_bank(b, plen, patlen);
+      set_map(b, 1'b1, compare, count, offset);
+      nmap[b].compress = 1'b1;
+      nmap[b].channels = 4'(m);
+      nmap[b].qlog = 2'(qlog);
+      for (int c = 0; c < CHAINS; c++) nmap[b].xmask[c] = (random(0, 3) == 0);
+      if (random(0, 2) == 0) nmap[b].xmask = '0;
     endfunction
 
     task automatic program_lengths(int b, bit short_unused);

@@ -144,33 +144,42 @@ module sw_node #(
   // Command decode (stage 0)
   // --------------------------------------------------------------------------
 
-  logic               frame_bank;
-  logic               current_bank;
-  logic               enabled;
-  logic               pattern_start;
-  logic [  PAT_W-1:0] shift_index;
-  logic [  PAT_W-1:0] index_use;
-  logic [  PAT_W-1:0] index_next;
-  logic [    PAT_W:0] remain;
-  logic [  PAT_W-1:0] remain_use;
-  pos_t               origin_this;
-  pos_t               origin_next;
-  logic [BLOCK_W-1:0] block_this;
-  logic [BLOCK_W-1:0] block_next;
-  logic [  LANES-1:0] beat_mask;
+  logic                          frame_bank;
+  logic                          current_bank;
+  logic                          enabled;
+  logic                          pattern_start;
+  logic [  PAT_W-1:0]            shift_index;
+  logic [  PAT_W-1:0]            index_use;
+  logic [  PAT_W-1:0]            index_next;
+  logic [        1:0][  PAT_W:0] remain;
+  logic [        1:0][PAT_W-1:0] remain_bank;
+  logic [  PAT_W-1:0]            remain_use;
+  pos_t                          origin_this;
+  pos_t                          origin_next;
+  logic [BLOCK_W-1:0]            block_this;
+  logic [BLOCK_W-1:0]            block_next;
+  logic [  LANES-1:0]            beat_mask;
 
   assign frame_bank = cmd.frame ? cmd.bank : current_bank;
   assign enabled = map_enable[frame_bank];
   assign pattern_start = cmd.frame && cmd.first;
   assign index_use = pattern_start ? '0 : shift_index;
   assign index_next = index_use + PAT_W'(cmd.ends && enabled);
-  assign remain = {1'b0, map_patlen[frame_bank]} - {1'b0, index_use};
-  assign remain_use = remain[PAT_W] ? '0 : remain[PAT_W-1:0];
+
+  // The remaining length is formed for both banks from the registered index
+  // and picked at the end, so that the buffer tree of the command's bank does
+  // not sit in front of the subtraction.
+  for (genvar b = 0; b < 2; b++) begin : g_remain
+    assign remain[b] = {1'b0, map_patlen[b]} - {1'b0, shift_index};
+    assign remain_bank[b] = remain[b][PAT_W] ? '0 : remain[b][PAT_W-1:0];
+  end
+
+  assign remain_use  = pattern_start ? map_patlen[frame_bank] : remain_bank[frame_bank];
 
   assign origin_this = pos_t'(cmd.phase) - pos_t'(map_offset[frame_bank]);
   assign origin_next = pos_t'(cmd.phase) - pos_t'(map_next[frame_bank]);
-  assign block_this = origin_this[POS_W-1:LANE_W];
-  assign block_next = origin_next[POS_W-1:LANE_W];
+  assign block_this  = origin_this[POS_W-1:LANE_W];
+  assign block_next  = origin_next[POS_W-1:LANE_W];
 
   always_comb begin
     case (cmd.nbeats)

@@ -269,8 +269,22 @@ class tb_compress_tests extends tb_test_base;
     bad.xmask[4] = '1;
     env.program_bank(1, bad, 1);
 
+    // X-mask registers read back, and XMASK_HI of the small build ignores writes
+    if (CHAINS <= 32) begin
+      env.apb.write(bank_reg(1, 'h204 + 8 * 3), 32'hFFFF_FFFF);
+      env.apb.check(bank_reg(1, 'h204 + 8 * 3), 0, "XMASK_HI in the small build");
+    end
     env.program_bank(0, first);
     env.program_bank(1, second);
+    for (int n = 0; n < 6; n++) begin
+      bit [63:0] mask[2] = '{64'(first.xmask[n]), 64'(second.xmask[n])};
+      for (int b = 0; b < 2; b++) begin
+        env.apb.check(bank_reg(b, 'h200 + 8 * n), mask[b][31:0], $sformatf(
+                      "bank %0d XMASK_LO of node %0d", b, n));
+        env.apb.check(bank_reg(b, 'h204 + 8 * n), mask[b][63:32], $sformatf(
+                      "bank %0d XMASK_HI of node %0d", b, n));
+      end
+    end
     expect_flip_pct = 1;
     env.gen.mask_pct = 90;
     for (int p = 0; p < 12; p++)

@@ -598,7 +598,8 @@ virtual class tb_test_base;
     foreach (frames[i]) sent[frames[i].id] = frames[i];
   endfunction
 
-  function void mixed_single(bit index, int idle_after = -1);
+  // T_W idle beats after every LAST frame unless told otherwise, as the frames are short
+  function void mixed_single(bit index, int idle_after = CAPTURE_BUDGET);
     tb_frame frames[$];
     int counts[$];
     counts.push_back(env.shadow[index].pattern_length);
@@ -609,7 +610,7 @@ virtual class tb_test_base;
     tb_frame frames[$];
     int counts[$];
     env.gen.random_counts(env.shadow[index].pattern_length, max_count, counts);
-    mixed_pattern(index, counts, -1, frames);
+    mixed_pattern(index, counts, CAPTURE_BUDGET, frames);
   endfunction
 
   // Fail counts and log of every touched node against the model, with the traffic drained

@@ -23,6 +23,7 @@ prep -top sw_slot_bits
 [files]
 ../../rtl/sw_pkg.sv
 ../../rtl/sw_types.svh
+../../rtl/sw_ring_tables.svh
 ../sw_build_pkg_formal.sv
 ../../rtl/common/sw_ram_1r1w.sv
 ../../rtl/node/sw_node_decomp.sv

@@ -43,7 +43,7 @@ The table lists the units and their modules.
        ``sw_seq_unload``
    * - Scan node
      - ``sw_node``, ``sw_node_capture``, ``sw_node_cmp``, ``sw_node_regs``,
-       ``sw_node_resp``
+       ``sw_node_resp``, ``sw_node_decomp``, ``sw_node_compact``
    * - Egress
      - ``sw_egress``
    * - Registers
@@ -496,6 +496,110 @@ the fail flag and a zero per chain in compare mode. The reply is registered
 and returned as ``reply_t`` exactly L_U cycles after the unload reaches the
 node, and is zero in cycles that answer no unload. The OR tree merges the
 replies of all nodes, two beats wide.
+
+3.6.1 Scan compression
+~~~~~~~~~~~~~~~~~~~~~~
+
+The decompressor (``sw_node_decomp``) is placed at stage 1, between the slot
+assembly and the registered ``scan_in``. The compactor (``sw_node_compact``)
+and the compressed compare are placed at stage 3 in ``sw_node_cmp``, behind
+the registered ``scan_out`` and ahead of the window write. In a compressed
+mode the ring advances at stage 1 of every shift of its node, and it is
+cleared when the shift index of that shift is zero. Stimulus is gated by the
+same load enable as in the uncompressed modes.
+
+The ring is linear, so a chain's input is the XOR of a term of the ring's
+state flops and the clear, and a term of the channel bits that the chain's
+three taps see. Only the channel term follows the slot assembly. Every ring
+position receives at most one channel in the tables, so no XOR is needed for
+the injection itself. The expected value and mask of output j are taken from
+slot bits m + 2j and m + 2j + 1 by a shift over m, and travel in the low
+CH_MAX bits of the stage 2 and stage 3 expected and mask registers. The
+X-mask is read at stage 3 from the scheduler's map of the frame's bank,
+which does not change while the bank is in use.
+
+The following table gives the XOR levels that compression adds to each path,
+for the large build and the small build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - XOR levels, large
+     - XOR levels, small
+     - Other logic on the path
+   * - State flops to chain input (ring term)
+     - 3
+     - 3
+     - Clear from the zero test of the shift index
+   * - Slot assembly to chain input (channel term and sum)
+     - 3
+     - 2
+     - Channel enable, mode select, load enable
+   * - ``scan_out`` register to window entry
+     - 7
+     - 6
+     - X-mask, output select by q, slot image shift by m
+
+The compactor's 7 levels in the large build are 3 for the 8 chains of each
+residue class, 3 to fold the 8 sums down to q, and 1 for the compare against
+the expected value. The small build folds 4 sums in 2 levels.
+
+No stage is added for the compressed modes alone. The command that ends a
+pattern's last packet can carry the capture, so a compressed node with one
+more stage would shift in the cycle of its own ``capture_req``, and its
+compactor would sample the previous shift's ``scan_out``. A compare would
+also miss its frame's commit. Each mode therefore keeps the shift,
+``capture_req``, verdict, commit and window write cycles of section 4, which
+the node asserts without reference to the mode.
+
+A compressed node writes its returned slot bits into the response field of
+its window entry, placed as in stream mode, and leaves the fail field zero.
+The field holds them because m + 2q is at most 3 x CH_MAX, which is at most
+C_MAX in both builds, so the window has no added storage. The slot width of
+the mode sets the map end registers that bound the owned lanes. A fail log
+entry is one bit wider for the OUTPUTS bit, and the per-output fail counts
+follow the rules of the chain counts in a set of CH_MAX counters of their own.
+
+The next table compares the node of the large build before and after
+compression, as reported by ``make synth-unit UNIT=sw_node
+UNIT_LIST=rtl/node/sw_node.f`` at the slow corner. Synthesis moves the phase
+shifter's XOR trees out of ``sw_node_decomp`` into the node's own logic, and
+the compactor and the log RAM are counted in ``sw_node_cmp``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Cells, whole node
+     - 42,442
+     - 44,440
+   * - Cells, ``sw_node`` own logic
+     - 10,476
+     - 11,690
+   * - Cells, ``sw_node_cmp``
+     - 16,656
+     - 17,126
+   * - Cells, ``sw_node_resp``
+     - 8,479
+     - 8,662
+   * - Cells, ``sw_node_regs``
+     - 6,779
+     - 6,801
+   * - Cells, ``sw_node_capture``
+     - 52
+     - 52
+   * - Cells, ``sw_node_decomp``
+     - none
+     - 109
+   * - Flops
+     - 7,376
+     - 7,558
+   * - Setup slack at 80 MHz, ideal clock (ns)
+     - 0.092
+     - 0.129
 
 3.7 Egress
 ----------

@@ -271,6 +271,27 @@ module tb_node;
     env.end_test();
   endtask
 
+  // Chains taken out by the X-mask drive an unknown scan_out. Replies are
+  // compared with ===, so an unknown that reaches the window fails in a
+  // four-state run.
+  task automatic test_unknown_masked();
+    env.begin_test("unknown chains taken out by the X-mask");
+    for (int n = 0; n < 4; n++) begin
+      env.random_compressed_bank(0, n % 2 == 1, env.random(1, 24));
+      env.nmap[0].xmask[env.random(0, int'(env.nmap[0].count)-1)] = 1'b1;
+      env.set_map(1, 1'b0, 1'b0, 1, 0);
+      env.ticks(2);
+      env.program_lengths(0, 1'b0);
+      for (int c = 0; c < CHAINS; c++) env.core.unknown[c] = env.nmap[0].xmask[c];
+      start_traffic();
+      run_traffic(env.random(4, 8), 3, 10, 0, 10, 0);
+      stop_traffic();
+      for (int c = 0; c < CHAINS; c++) env.core.unknown[c] = 1'b0;
+      env.check_registers();
+    end
+    env.end_test();
+  endtask
+
   task automatic test_phase_near_p();
     env.begin_test("slots at P = W and P = W + 1");
     for (int i = 0; i < 4; i++) begin
@@ -511,6 +532,7 @@ module tb_node;
     test_compressed("compressed stream", 6, 1'b0, 0, 10, 10);
     test_compressed("compressed compare", 8, 1'b1, 10, 15, 10);
     test_count_kinds();
+    test_unknown_masked();
     test_phase_near_p();
     test_timeout();
     test_disabled_bank();

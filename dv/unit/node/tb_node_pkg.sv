@@ -170,6 +170,7 @@ package tb_node_pkg;
     int                len             [CHAINS];
     bit                chain           [CHAINS] [$];
     bit                loaded          [CHAINS] [$];
+    bit                unknown         [CHAINS];
     int                ack_latency;
     int                release_latency;
     bit                ack;
@@ -184,6 +185,7 @@ package tb_node_pkg;
       ack_latency = 1;
       release_latency = 1;
       for (int c = 0; c < CHAINS; c++) len[c] = 0;
+      for (int c = 0; c < CHAINS; c++) unknown[c] = 0;
     endfunction
 
     function void set_length(int c, int length);
@@ -219,7 +221,10 @@ package tb_node_pkg;
         if (ack && wait_count >= release_latency) ack = 0;
       end
 
-      for (int c = 0; c < CHAINS; c++) rsp.scan_out[c] = (len[c] > 0) ? chain[c][len[c]-1] : 1'b0;
+      for (int c = 0; c < CHAINS; c++) begin
+        if (unknown[c]) rsp.scan_out[c] = 1'bx;
+        else rsp.scan_out[c] = (len[c] > 0) ? chain[c][len[c]-1] : 1'b0;
+      end
       rsp.capture_ack = ack;
       shift_violation = req.shift && (req.capture_req || (ack && !vif.stat.timeout));
 

@@ -145,6 +145,8 @@ class tb_model;
   int hunt_limit = 65536;
   int chain_length[NODES][CHAINS];
   bit touched[NODES];
+  // Nodes enabled in a compressed mode in some programmed bank
+  bit compressed[NODES];
 
   // Ingress beats after idle removal
   beat_t in_beats[$];
@@ -271,7 +273,10 @@ class tb_model;
           bank.describe(),
           bank.valid
       );
-    for (int n = 0; n < NODES; n++) if (bank.enable[n]) touched[n] = 1;
+    for (int n = 0; n < NODES; n++) begin
+      if (bank.enable[n]) touched[n] = 1;
+      if (bank.enable[n] && bank.compress[n]) compressed[n] = 1;
+    end
   endfunction
 
   function void invalidate_banks();

@@ -370,10 +370,9 @@ module sw_slot_bits #(
       assume (bank[b].plen >= PLEN_W'(W));
       assume (bank[b].plen <= PLEN_W'(PACKET_MAX));
       assume (bank[b].patlen <= PAT_W'(LENGTH_MAX));
-      assume (!nmap[b].compress);
-      assume (nmap[b].count >= 1);
       // The slot accounting below covers the stream and compare layouts only
       assume (!nmap[b].compress);
+      assume (nmap[b].count >= 1);
       assume (nmap[b].count <= CHAINS);
       assume (SPAN_W'(nmap[b].offset) + (nmap[b].compare ? SPAN_W'(3 * nmap[b].count) :
           SPAN_W'(nmap[b].count)) <= SPAN_W'(bank[b].plen));

@@ -10,7 +10,7 @@ ROOT   := ..
 BUILD  ?= $(ROOT)/build/formal
 SEED   ?= 1
 # The slot proof is the longest check, so it starts first under -j
-PROOFS := slot_bits framer_relock
+PROOFS := slot_bits node_modes framer_relock
 
 # Every target writes only its own folder, log and result file, so the
 # checks run side by side under -j, and each one's output is printed whole
@@ -28,6 +28,11 @@ slot_bits_CI        :=
 slot_bits_COVER     := cover
 slot_bits_DEEP      :=
 slot_bits_FAILS     :=
+node_modes_PROVE    := prove
+node_modes_CI       := cover
+node_modes_COVER    := cover
+node_modes_DEEP     :=
+node_modes_FAILS    :=
 
 include $(ROOT)/tools/tools.mk
 
@@ -36,6 +41,8 @@ OUT := $(abspath $(BUILD))
 # Design modules that start each simulation run from random state
 framer_relock_MODULES := sw_framer sw_frame_candidate sw_frame_tracker sw_frame_line sw_delin sw_crc32c
 slot_bits_MODULES     := sw_node sw_node_capture sw_node_cmp sw_node_regs sw_node_resp
+node_modes_MODULES    := sw_node sw_node_capture sw_node_cmp sw_node_regs sw_node_resp \
+                         sw_node_decomp sw_node_compact
 
 .PHONY: all prove cover cover-ci deep sim crc-equiv clean FORCE
 

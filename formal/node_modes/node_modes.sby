@@ -1,0 +1,36 @@
+# ============================================================================
+# node_modes.sby : bounded proof of mode-independent node timing
+# ============================================================================
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 40
+cover: mode cover
+cover: depth 20
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS --top sw_node_modes sw_pkg.sv sw_build_pkg_formal.sv sw_ram_1r1w.sv sw_node_decomp.sv sw_node_compact.sv sw_node_cmp.sv sw_node_regs.sv sw_node_resp.sv sw_node_capture.sv sw_node.sv sw_node_modes.sv
+prep -top sw_node_modes
+
+[files]
+../../rtl/sw_pkg.sv
+../../rtl/sw_types.svh
+../../rtl/sw_ring_tables.svh
+../sw_build_pkg_formal.sv
+../../rtl/common/sw_ram_1r1w.sv
+../../rtl/node/sw_node_decomp.sv
+../../rtl/node/sw_node_compact.sv
+../../rtl/node/sw_node_cmp.sv
+../../rtl/node/sw_node_regs.sv
+../../rtl/node/sw_node_resp.sv
+../../rtl/node/sw_node_capture.sv
+../../rtl/node/sw_node.sv
+sw_node_modes.sv

@@ -1,0 +1,13 @@
++incdir+rtl
+rtl/sw_pkg.sv
+formal/sw_build_pkg_formal.sv
+rtl/common/sw_ram_1r1w.sv
+rtl/node/sw_node_decomp.sv
+rtl/node/sw_node_compact.sv
+rtl/node/sw_node_cmp.sv
+rtl/node/sw_node_regs.sv
+rtl/node/sw_node_resp.sv
+rtl/node/sw_node_capture.sv
+rtl/node/sw_node.sv
+formal/node_modes/sw_node_modes.sv
+formal/node_modes/sw_node_modes_tb.sv

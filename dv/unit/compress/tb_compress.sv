@@ -195,12 +195,16 @@ module tb_compress;
     for (int k = 0; k < cycles; k++) shift_cycle(1'b0, 1'($urandom()), CH_MAX'($urandom()));
   endtask
 
-  task automatic reset_ring();
+  // Reset wins over a shift in the same cycles
+  task automatic reset_ring(bit shifting = 1'b0);
     @(negedge clk);
-    advance = 1'b0;
-    rst_n   = 1'b0;
+    advance  = shifting;
+    first    = 1'b0;
+    channels = shifting ? draw_channels(CH_MAX) : '0;
+    rst_n    = 1'b0;
     @(negedge clk);
     @(negedge clk);
+    advance     = 1'b0;
     rst_n       = 1'b1;
     model_state = '0;
   endtask
@@ -263,7 +267,7 @@ module tb_compress;
       shift_cycle(1'b1, 1'b1, draw_channels(CH_MAX), "clear");
       for (int k = 0; k < 20 + $urandom() % 40; k++)
         shift_cycle(1'b1, 1'b0, draw_channels(CH_MAX), "before reset");
-      reset_ring();
+      reset_ring(trial >= 2);
       hold($urandom() % 3);
       for (int k = 0; k < 30; k++)
         shift_cycle(1'b1, (trial % 2 == 1) && k == 5, draw_channels(CH_MAX), "after reset");

@@ -186,10 +186,6 @@ module tb_compress;
     end
   endtask
 
-  task automatic idle(int cycles);
-    for (int k = 0; k < cycles; k++) shift_cycle(1'b0, 1'b0, '0);
-  endtask
-
   // Holds drive random first and channel values, which must not matter
   task automatic hold(int cycles);
     for (int k = 0; k < cycles; k++) shift_cycle(1'b0, 1'($urandom()), CH_MAX'($urandom()));

@@ -28,7 +28,7 @@ slot_bits_CI        :=
 slot_bits_COVER     := cover
 slot_bits_DEEP      :=
 slot_bits_FAILS     :=
-node_modes_PROVE    := prove
+node_modes_PROVE    := prove wide
 node_modes_CI       := cover
 node_modes_COVER    := cover
 node_modes_DEEP     :=

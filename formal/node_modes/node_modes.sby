@@ -5,19 +5,24 @@
 [tasks]
 prove
 cover
+wide
 
 [options]
 prove: mode bmc
-prove: depth 40
+prove: depth 200
 cover: mode cover
 cover: depth 20
+wide: mode bmc
+wide: depth 150
 
 [engines]
 prove: smtbmc bitwuzla
 cover: smtbmc yices
+wide: smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top sw_node_modes sw_pkg.sv sw_build_pkg_formal.sv sw_ram_1r1w.sv sw_node_decomp.sv sw_node_compact.sv sw_node_cmp.sv sw_node_regs.sv sw_node_resp.sv sw_node_capture.sv sw_node.sv sw_node_modes.sv
+~wide: read_slang -D FORMAL -D SYNTHESIS --top sw_node_modes sw_pkg.sv sw_build_pkg_formal.sv sw_ram_1r1w.sv sw_node_decomp.sv sw_node_compact.sv sw_node_cmp.sv sw_node_regs.sv sw_node_resp.sv sw_node_capture.sv sw_node.sv sw_node_modes.sv
+wide: read_slang -D FORMAL -D SYNTHESIS --top sw_node_modes sw_pkg.sv sw_build_pkg_wide.sv sw_ram_1r1w.sv sw_node_decomp.sv sw_node_compact.sv sw_node_cmp.sv sw_node_regs.sv sw_node_resp.sv sw_node_capture.sv sw_node.sv sw_node_modes.sv
 prep -top sw_node_modes
 
 [files]
@@ -34,3 +39,4 @@ prep -top sw_node_modes
 ../../rtl/node/sw_node_capture.sv
 ../../rtl/node/sw_node.sv
 sw_node_modes.sv
+sw_build_pkg_wide.sv

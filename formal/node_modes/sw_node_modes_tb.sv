@@ -11,7 +11,7 @@ module sw_node_modes_tb;
   localparam int unsigned TRIAL_CYCLES = 400;
   localparam int unsigned PICK_W = 3;
   localparam int unsigned LENGTH_MAX = 12;
-  localparam int unsigned PLEN_MAX = SW_CFG.packet_max;
+  localparam int unsigned PLEN_MAX = 128;
 
   logic                     clk;
   logic                     rst_n;

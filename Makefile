@@ -41,7 +41,8 @@ KNOWN_LIST   := dv/known_failures.list
 TEST_DIR     := $(BUILD)/test
 TEST_TIMEOUT ?= 900
 
-# Unit benches start every design module from random state.
+# Unit benches start every design module from random state, except runs
+# marked four-state in the unit list, whose design starts at X.
 DESIGN_MODULES := $(sort $(shell sed -n \
   's/^module[[:space:]]\+\([A-Za-z_][A-Za-z0-9_]*\).*/\1/p' \
   $(wildcard rtl/*.sv rtl/*/*.sv)))
@@ -177,8 +178,9 @@ FILENAME == tests {
   kind = "TOP"
 }
 FILENAME == units {
-  if (NF != 4 || $$1 !~ /^[A-Za-z0-9_]+$$/ || $$4 !~ /^[0-9]+$$/) {
-    printf "%s:%d: not <name> <file list> <top> <seed>: %s\n", \
+  if ((NF != 4 && !(NF == 5 && $$5 == "four-state")) || $$1 !~ /^[A-Za-z0-9_]+$$/ \
+      || $$4 !~ /^[0-9]+$$/) {
+    printf "%s:%d: not <name> <file list> <top> <seed> [four-state]: %s\n", \
       FILENAME, FNR, $$0 > "/dev/stderr"
     bad = 1
     next
@@ -203,6 +205,7 @@ FILENAME == units {
     print key "_LIST := " $$2
     print key "_TOP := " $$3
     print key "_SEED := " $$4
+    print key "_RANDOM := " (NF == 5 ? "" : "$$(DESIGN_MODULES)")
   }
 }
 END { exit bad }
@@ -448,7 +451,7 @@ $(TEST_DIR)/%.rc: FORCE
 $(TEST_DIR)/unit/%.rc: FORCE
 	@rm -f $@ $(@:.rc=.log) $(@:.rc=.time)
 	SECONDS=0; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,$($*_LIST),$($*_TOP),$($*_SEED),$(DESIGN_MODULES)) \
+	timeout $(TEST_TIMEOUT) $(call sim_run,$($*_LIST),$($*_TOP),$($*_SEED),$($*_RANDOM)) \
 	  > $(@:.rc=.log) 2>&1; echo $$? > $@; echo $$SECONDS > $(@:.rc=.time)
 endif
 

@@ -27,11 +27,13 @@ SIM_THREADS ?= 1
 # $(call sim_run,FILE_LISTS,TOP,SEED,RANDOM_MODULES,PLUSARGS)
 # Assertions are on by default. Every instance of RANDOM_MODULES starts from
 # two-state values drawn from SEED, the rest of the bench stays four-state.
-# The compile cache (--cache) and batch mode are not used, because neither
-# takes --two-state.
+# With RANDOM_MODULES empty the whole run is four-state. The option is left
+# out then, because --two-state without a module makes the bench two-state
+# too. The compile cache (--cache) and batch mode are not used, because
+# neither takes --two-state.
 sim_run = poppy sim $(addprefix -f ,$(1)) --top $(2) --seed $(3) \
   $(if $(SIM_THREADS),--threads $(SIM_THREADS) --build-threads $(SIM_THREADS)) \
-  --two-state=random:$(3) $(addprefix --two-state-module ,$(4)) $(5)
+  $(if $(strip $(4)),--two-state=random:$(3) $(addprefix --two-state-module ,$(4))) $(5)
 
 # $(call gate_sim_run,FILE_LISTS,TOP,SEED,PLUSARGS)
 # A netlist runs in four states, so every flop starts at X, and with the

@@ -41,6 +41,12 @@ KNOWN_LIST   := dv/known_failures.list
 TEST_DIR     := $(BUILD)/test
 TEST_TIMEOUT ?= 900
 
+# A top-level run listed with +FOUR_STATE keeps the design four-state, so
+# that an unknown value that a core model drives reaches the nodes. Other
+# top-level runs start sw_psn from random two-state values, where an unknown
+# input reads as zero.
+top_random = $(if $(filter +FOUR_STATE,$($(1)_ARGS)),,$(TOP))
+
 # Unit benches start every design module from random state.
 DESIGN_MODULES := $(sort $(shell sed -n \
   's/^module[[:space:]]\+\([A-Za-z_][A-Za-z0-9_]*\).*/\1/p' \
@@ -442,7 +448,7 @@ run-times-list:
 $(TEST_DIR)/%.rc: FORCE
 	@rm -f $@ $(@:.rc=.log) $(@:.rc=.time)
 	SECONDS=0; \
-	timeout $(TEST_TIMEOUT) $(call sim_run,$(call rtl_list,$($*_BUILD)) $(TB_LIST),$(TB_TOP),$($*_SEED),$(TOP),+TEST=$($*_NAME) +seed=$($*_SEED) $($*_ARGS)) \
+	timeout $(TEST_TIMEOUT) $(call sim_run,$(call rtl_list,$($*_BUILD)) $(TB_LIST),$(TB_TOP),$($*_SEED),$(call top_random,$*),+TEST=$($*_NAME) +seed=$($*_SEED) $($*_ARGS)) \
 	  > $(@:.rc=.log) 2>&1; echo $$? > $@; echo $$SECONDS > $(@:.rc=.time)
 
 $(TEST_DIR)/unit/%.rc: FORCE

@@ -53,6 +53,8 @@ typedef struct {
 class tb_capture_event;
   longint cycle;
   int serial;
+  // Shifts of the core since its previous capture request or reset
+  int shifts;
   bit load[CHAINS][$];
 endclass
 
@@ -81,6 +83,14 @@ class tb_cores;
   int shift_total[NODES];
   int capture_total[NODES];
 
+  // Chains whose scan_out is driven unknown, per node
+  chains_t x_chains[NODES];
+  int x_shifts[NODES];
+
+  // Shift count of every capture request, kept for the tests
+  int shifts_since_capture[NODES];
+  int shifts_at_capture[NODES][$];
+
   function new(virtual sw_tb_if vif, tb_log log, tb_rng rng);
     this.vif = vif;
     this.log = log;
@@ -100,6 +110,11 @@ class tb_cores;
           ((node * 5 + index * 11 + i * 3) % 7) < 3 || (marker && node == 0 && index == 0));
       fault[node][index].push_back(0);
     end
+    dirty[node] = 1;
+  endfunction
+
+  function void drive_x(int node, chains_t chains);
+    x_chains[node] = chains;
     dirty[node] = 1;
   endfunction
 
@@ -123,8 +138,11 @@ class tb_cores;
   function void record_capture(int node);
     tb_capture_event event_item = new();
     event_item.cycle = cycle;
+    event_item.shifts = shifts_since_capture[node];
     for (int c = 0; c < CHAINS; c++) event_item.load[c] = chain[node][c];
     captures[node].push_back(event_item);
+    shifts_at_capture[node].push_back(shifts_since_capture[node]);
+    shifts_since_capture[node] = 0;
     capture_total[node]++;
   endfunction
 
@@ -163,6 +181,7 @@ class tb_cores;
       if (!vif.rst_n) begin
         state[n] = HS_IDLE;
         ack[n]   = 0;
+        shifts_since_capture[n] = 0;
         continue;
       end
       case (state[n])
@@ -213,6 +232,8 @@ class tb_cores;
         item.scan_in = vif.core_req[n].scan_in;
         shifts[n].push_back(item);
         shift_total[n]++;
+        shifts_since_capture[n]++;
+        if (x_chains[n] != 0) x_shifts[n]++;
         shift_pending[n] = 1;
         shift_data[n] = item.scan_in;
         any_shift = 1;
@@ -229,8 +250,11 @@ class tb_cores;
     // Drive the responses
     for (int n = 0; n < NODES; n++) begin
       if (dirty[n]) begin
-        chains_t value = '0;
-        for (int c = 0; c < CHAINS; c++) if (chain[n][c].size() > 0) value[c] = chain[n][c][$];
+        logic [CHAINS-1:0] value = '0;
+        for (int c = 0; c < CHAINS; c++) begin
+          if (chain[n][c].size() > 0) value[c] = chain[n][c][$];
+          if (x_chains[n][c]) value[c] = 1'bx;
+        end
         vif.core_rsp[n].scan_out = value;
         dirty[n] = 0;
       end

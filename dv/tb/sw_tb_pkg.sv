@@ -37,6 +37,7 @@ package sw_tb_pkg;
   `include "tb_held_tests.svh"
   `include "tb_pin_tests.svh"
   `include "tb_torn_tests.svh"
+  `include "tb_compress_fault_tests.svh"
 
   `include "tb_test_registry.svh"
 

@@ -79,6 +79,11 @@ class tb_test_registry;
         return group;
       end
 
+      "compress_xmask_join", "compress_faults", "campaign_compress": begin
+        tb_compress_fault_tests group = new(env);
+        return group;
+      end
+
       default: begin
         env.log.error($sformatf("unknown test %s", name));
         return null;

@@ -13,6 +13,7 @@ module sw_psn_cover #(
 );
 
   localparam int unsigned NODES = CFG.num_nodes;
+  localparam int unsigned CHAINS = CFG.max_chains;
   localparam int unsigned GROUPS = CFG.num_groups;
   localparam int unsigned MAILBOXES = 1 + CFG.num_nodes + CFG.num_groups;
 
@@ -56,6 +57,54 @@ module sw_psn_cover #(
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_cover_group
     assign bist_done[g] = g_group[g].u_bist_group.done_irq;
+  end
+
+  // --------------------------------------------------------------------------
+  // Node modes, from the node ports
+  // --------------------------------------------------------------------------
+
+  // A shift counts for a mode only when the banks of the last two frame starts give the
+  // node the same map entry, because the last shifts of a frame can follow the next
+  // frame's start command.
+  logic [NODES-1:0]      bank_now;
+  logic [NODES-1:0]      bank_before;
+  logic [NODES-1:0][3:0] mode_shift;
+  logic [NODES-1:0][3:0] q_shift;
+  logic [NODES-1:0]      masked_shift;
+  logic [NODES-1:0]      masked_x;
+
+  for (genvar n = 0; n < NODES; n++) begin : g_cover_mode
+    sw_build_pkg::nmap_t map_now;
+    sw_build_pkg::nmap_t map_before;
+    logic                steady;
+    logic                shift;
+    logic [CHAINS-1:0]   in_count;
+    logic [CHAINS-1:0]   masked;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_now[n]    <= 1'b0;
+        bank_before[n] <= 1'b0;
+      end else if (g_node[n].u_node.cmd.frame) begin
+        bank_now[n]    <= g_node[n].u_node.cmd.bank;
+        bank_before[n] <= bank_now[n];
+      end
+    end
+
+    assign map_now    = g_node[n].u_node.nmap[bank_now[n]];
+    assign map_before = g_node[n].u_node.nmap[bank_before[n]];
+    assign steady     = map_now.enable && map_now == map_before;
+    assign shift      = steady && g_node[n].u_node.core_req.shift;
+    assign in_count   = {CHAINS{1'b1}} >> (CHAINS - int'(map_now.count));
+    assign masked     = map_now.xmask & in_count;
+
+    for (genvar m = 0; m < 4; m++) begin : g_mode
+      assign mode_shift[n][m] = shift && {map_now.compress, map_now.compare} == 2'(m);
+      assign q_shift[n][m]    = shift && map_now.compress && map_now.qlog == 2'(m);
+    end
+
+    assign masked_shift[n] = shift && map_now.compress && masked != '0;
+    assign masked_x[n]     = masked_shift[n] && $isunknown(g_node[n].u_node.core_rsp.scan_out & masked);
   end
 
   // --------------------------------------------------------------------------
@@ -154,6 +203,40 @@ module sw_psn_cover #(
 
   c_clear_with_commit :
   cover property (@(posedge clk) disable iff (!rst_n) |clear_with_commit);
+
+  // --------------------------------------------------------------------------
+  // Node modes
+  // --------------------------------------------------------------------------
+
+  c_shift_stream :
+  cover property (@(posedge clk) disable iff (!rst_n) |(mode_shift & {NODES{4'b0001}}));
+
+  c_shift_compare :
+  cover property (@(posedge clk) disable iff (!rst_n) |(mode_shift & {NODES{4'b0010}}));
+
+  c_shift_compressed_stream :
+  cover property (@(posedge clk) disable iff (!rst_n) |(mode_shift & {NODES{4'b0100}}));
+
+  c_shift_compressed_compare :
+  cover property (@(posedge clk) disable iff (!rst_n) |(mode_shift & {NODES{4'b1000}}));
+
+  c_compress_q1 :
+  cover property (@(posedge clk) disable iff (!rst_n) |(q_shift & {NODES{4'b0001}}));
+
+  c_compress_q2 :
+  cover property (@(posedge clk) disable iff (!rst_n) |(q_shift & {NODES{4'b0010}}));
+
+  c_compress_q4 :
+  cover property (@(posedge clk) disable iff (!rst_n) |(q_shift & {NODES{4'b0100}}));
+
+  c_compress_q8 :
+  cover property (@(posedge clk) disable iff (!rst_n) |(q_shift & {NODES{4'b1000}}));
+
+  c_compress_masked :
+  cover property (@(posedge clk) disable iff (!rst_n) |masked_shift);
+
+  c_compress_masked_x :
+  cover property (@(posedge clk) disable iff (!rst_n) |masked_x);
 
   // --------------------------------------------------------------------------
   // Egress

@@ -96,6 +96,7 @@ class tb_compress_fault_tests extends tb_test_base;
     if (!$test$plusargs("FOUR_STATE"))
       log.error("compress_xmask_join: the run must keep the design four-state (+FOUR_STATE)");
     power_up();
+    expect_flip_pct = 3;
     env.cores.drive_x(joiner, chains_t'(1) << x_chain);
 
     // Bank 0: node 0 compressed stream, node 2 stream
@@ -132,11 +133,11 @@ class tb_compress_fault_tests extends tb_test_base;
     env.program_bank(1, bank_b);
 
     // Bank 1 traffic, then bank 0 patterns of five frames back to back
-    for (int p = 0; p < 2; p++) random_split(1, 20);
+    for (int p = 0; p < 2; p++) mixed_split(1, 20);
     captures = 2;
     for (int p = 0; p < 6; p++) begin
       counts = '{10, 10, 10, 10, 8};
-      queue_pattern(0, counts, -1, frames);
+      mixed_pattern(0, counts, -1, frames);
       if (p == 1) target = frames[2];
       captures++;
     end
@@ -168,12 +169,12 @@ class tb_compress_fault_tests extends tb_test_base;
     for (int p = 0; p < 6; p++) begin
       counts.delete();
       env.gen.random_counts(length, 25, counts);
-      queue_pattern(1, counts, -1, frames);
+      mixed_pattern(1, counts, -1, frames);
       foreach (frames[i]) after_join.push_back(frames[i]);
       captures++;
       if (p % 2 == 1) begin
         counts = '{24, 24};
-        queue_pattern(0, counts, -1, frames);
+        mixed_pattern(0, counts, -1, frames);
         captures++;
       end
     end
@@ -239,7 +240,7 @@ class tb_compress_fault_tests extends tb_test_base;
     int prior = env.model.counter[CNT_CAPTURES];
     for (int p = 0; p < patterns; p++) begin
       counts = '{length / 4, length / 4, length - 2 * (length / 4)};
-      queue_pattern(0, counts, CAPTURE_BUDGET, frames);
+      mixed_pattern(0, counts, CAPTURE_BUDGET, frames);
       foreach (frames[i]) clean.push_back(frames[i]);
     end
     env.send();
@@ -270,19 +271,22 @@ class tb_compress_fault_tests extends tb_test_base;
     if (W == 32) nodes.push_back(3);
     power_up();
     use_marker();
+    expect_flip_pct = 3;
     env.model.check_truth = 1;
     fault_setup(bank, length);
     clean_patterns(length, 3, "compress_faults before the faults");
     if (out_fail_total(1) == 0) log.error("compress_faults: no output fail before the faults");
     clear_nodes(nodes);
 
-    // Overrun: single-frame patterns without idle beats
+    // Overrun: single-frame patterns without idle beats. The generator keeps the marker
+    // chain at one, which the model needs to see how far each frame was shifted.
     for (int p = 0; p < storm; p++) begin
       counts = '{length};
       queue_pattern(0, counts, 0, frames);
     end
     env.send();
     env.drain();
+    env.board.overrun_allowed = 0;
     overruns = overrun_count();
     $display("COMPRESS_OVERRUN: %0d of %0d frames with OVR", overruns, storm);
     if (overruns == 0) log.error("compress_faults: no overrun was forced");
@@ -291,7 +295,7 @@ class tb_compress_fault_tests extends tb_test_base;
 
     // CRC error in the middle frame of a compressed pattern
     counts = '{length / 4, length / 4, length - 2 * (length / 4)};
-    queue_pattern(0, counts, CAPTURE_BUDGET, frames);
+    mixed_pattern(0, counts, CAPTURE_BUDGET, frames);
     corrupt = frames[1];
     env.stream.flip(env.stream.bit_of_frame(corrupt.id, (2 * FIELD_BEATS + 1) * W + 3));
     env.send();
@@ -308,7 +312,7 @@ class tb_compress_fault_tests extends tb_test_base;
     // rst_n inside the middle frame of a compressed pattern
     for (int p = 0; p < 3; p++) begin
       counts = '{length / 4, length / 4, length - 2 * (length / 4)};
-      queue_pattern(0, counts, CAPTURE_BUDGET, frames);
+      mixed_pattern(0, counts, CAPTURE_BUDGET, frames);
       if (p == 1) target = frames[1];
     end
     env.send();
@@ -360,6 +364,7 @@ class tb_compress_fault_tests extends tb_test_base;
     bank.pattern_length = length;
     bank.limit = 4095;
     power_up();
+    expect_flip_pct = 3;
     for (int n = 0; n < 3; n++) set_node_chains(n, bank.count[n], length, length / 2);
     inject_faults(1, 7, 8);
     for (int n = 0; n < 3; n++) env.write_chain_lengths(n);
@@ -369,7 +374,7 @@ class tb_compress_fault_tests extends tb_test_base;
     while (all.size() < total) begin
       tb_frame frames[$];
       int counts[$] = '{frame_count, frame_count, frame_count};
-      pattern(0, counts, 0, -1, frames);
+      mixed_pattern(0, counts, -1, frames);
       foreach (frames[i]) all.push_back(frames[i]);
     end
 

@@ -221,6 +221,18 @@ class tb_compress_fault_tests extends tb_test_base;
     return bank;
   endfunction
 
+  // Bank 0 pattern of mixed modes with ones fed to node 0 chain 0, so that the model sees
+  // from the egress how far each frame was shifted
+  function void marked_pattern(int counts[$], int idle_after, output tb_frame frames[$]);
+    tb_pattern item = make_mixed(0);
+    for (int k = 0; k < item.packets; k++)
+      item.bits[k*item.cfg.packet_width+item.cfg.offset[0]] = 1'b1;
+    frames.delete();
+    env.gen.split(item, counts, frames);
+    env.queue_frames(frames, 0, idle_after);
+    foreach (frames[i]) sent[frames[i].id] = frames[i];
+  endfunction
+
   task automatic fault_setup(tb_bank bank, int length);
     for (int n = 0; n < NODES; n++)
     if (bank.enable[n]) set_node_chains(n, bank.count[n], length, length / 2);
@@ -240,7 +252,7 @@ class tb_compress_fault_tests extends tb_test_base;
     int prior = env.model.counter[CNT_CAPTURES];
     for (int p = 0; p < patterns; p++) begin
       counts = '{length / 4, length / 4, length - 2 * (length / 4)};
-      mixed_pattern(0, counts, CAPTURE_BUDGET, frames);
+      marked_pattern(counts, CAPTURE_BUDGET, frames);
       foreach (frames[i]) clean.push_back(frames[i]);
     end
     env.send();
@@ -278,15 +290,13 @@ class tb_compress_fault_tests extends tb_test_base;
     if (out_fail_total(1) == 0) log.error("compress_faults: no output fail before the faults");
     clear_nodes(nodes);
 
-    // Overrun: single-frame patterns without idle beats. The generator keeps the marker
-    // chain at one, which the model needs to see how far each frame was shifted.
+    // Overrun: single-frame patterns without idle beats
     for (int p = 0; p < storm; p++) begin
       counts = '{length};
-      queue_pattern(0, counts, 0, frames);
+      marked_pattern(counts, 0, frames);
     end
     env.send();
     env.drain();
-    env.board.overrun_allowed = 0;
     overruns = overrun_count();
     $display("COMPRESS_OVERRUN: %0d of %0d frames with OVR", overruns, storm);
     if (overruns == 0) log.error("compress_faults: no overrun was forced");
@@ -295,7 +305,7 @@ class tb_compress_fault_tests extends tb_test_base;
 
     // CRC error in the middle frame of a compressed pattern
     counts = '{length / 4, length / 4, length - 2 * (length / 4)};
-    mixed_pattern(0, counts, CAPTURE_BUDGET, frames);
+    marked_pattern(counts, CAPTURE_BUDGET, frames);
     corrupt = frames[1];
     env.stream.flip(env.stream.bit_of_frame(corrupt.id, (2 * FIELD_BEATS + 1) * W + 3));
     env.send();
@@ -312,7 +322,7 @@ class tb_compress_fault_tests extends tb_test_base;
     // rst_n inside the middle frame of a compressed pattern
     for (int p = 0; p < 3; p++) begin
       counts = '{length / 4, length / 4, length - 2 * (length / 4)};
-      mixed_pattern(0, counts, CAPTURE_BUDGET, frames);
+      marked_pattern(counts, CAPTURE_BUDGET, frames);
       if (p == 1) target = frames[1];
     end
     env.send();

@@ -267,27 +267,27 @@ module sw_psn_cover #(
 
   c_bank_err_plen :
   cover property (@(posedge clk) disable iff (!rst_n)
-    u_slot_sched.finish && u_slot_sched.finish_code == 3'd1);
+    u_slot_sched.finish && u_slot_sched.finish_code == 4'd1);
 
   c_bank_err_patlen :
   cover property (@(posedge clk) disable iff (!rst_n)
-    u_slot_sched.finish && u_slot_sched.finish_code == 3'd2);
+    u_slot_sched.finish && u_slot_sched.finish_code == 4'd2);
 
   c_node_err_count :
   cover property (@(posedge clk) disable iff (!rst_n)
-    u_slot_sched.finish && u_slot_sched.finish_code == 3'd3);
+    u_slot_sched.finish && u_slot_sched.finish_code == 4'd3);
 
   c_node_err_slot :
   cover property (@(posedge clk) disable iff (!rst_n)
-    u_slot_sched.finish && u_slot_sched.finish_code == 3'd4);
+    u_slot_sched.finish && u_slot_sched.finish_code == 4'd4);
 
   c_node_err_overlap :
   cover property (@(posedge clk) disable iff (!rst_n)
-    u_slot_sched.finish && u_slot_sched.finish_code == 3'd5);
+    u_slot_sched.finish && u_slot_sched.finish_code == 4'd5);
 
   c_lencheck_fail :
   cover property (@(posedge clk) disable iff (!rst_n)
-    u_slot_sched.finish && u_slot_sched.finish_code == 3'd6);
+    u_slot_sched.finish && u_slot_sched.finish_code == 4'd6);
 
   // --------------------------------------------------------------------------
   // Registers

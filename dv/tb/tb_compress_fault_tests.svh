@@ -57,7 +57,8 @@ class tb_compress_fault_tests extends tb_test_base;
       tb_record record;
       if (!frames[i].last) continue;
       record = record_of(frames[i].id);
-      if (record == null) log.error($sformatf("%s: no record for frame SEQ %0d", what, frames[i].seq));
+      if (record == null)
+        log.error($sformatf("%s: no record for frame SEQ %0d", what, frames[i].seq));
       else if (record.capture != SW_CAP_CAPTURED)
         log.error($sformatf("%s: frame SEQ %0d outcome %0d, expected captured", what,
                             frames[i].seq, record.capture));
@@ -91,7 +92,6 @@ class tb_compress_fault_tests extends tb_test_base;
     int polls;
     int captures;
     bit [31:0] status;
-    bit [31:0] value;
 
     if (!$test$plusargs("FOUR_STATE"))
       log.error("compress_xmask_join: the run must keep the design four-state (+FOUR_STATE)");
@@ -276,7 +276,6 @@ class tb_compress_fault_tests extends tb_test_base;
     int counts[$];
     int overruns;
     tb_record record;
-    bit [31:0] status;
     bit [31:0] data;
     bit error;
 
@@ -427,10 +426,12 @@ class tb_compress_fault_tests extends tb_test_base;
       record = by_source[all[i].id];
       if (hit && record.capture == SW_CAP_CAPTURED) captured_corrupt++;
     end
-    $display("CAMPAIGN_COMPRESS: frames %0d, corrupted %0d, flagged %0d, captures %0d, output fails %0d",
-             all.size(), corrupted.num(), flagged, env.model.captures_done, out_fail_total(1));
+    $display(
+        "CAMPAIGN_COMPRESS: frames %0d, corrupted %0d, flagged %0d, captures %0d, output fails %0d",
+        all.size(), corrupted.num(), flagged, env.model.captures_done, out_fail_total(1));
     if (corrupted.num() == 0) log.error("campaign_compress: no frame was corrupted");
-    if (flagged != corrupted.num()) log.error("campaign_compress: not every corrupted frame was flagged");
+    if (flagged != corrupted.num())
+      log.error("campaign_compress: not every corrupted frame was flagged");
     if (captured_corrupt != 0)
       log.error($sformatf("campaign_compress: %0d captures on patterns with a corrupted frame",
                           captured_corrupt));

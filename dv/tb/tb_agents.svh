@@ -53,8 +53,6 @@ typedef struct {
 class tb_capture_event;
   longint cycle;
   int serial;
-  // Shifts of the core since its previous capture request or reset
-  int shifts;
   bit load[CHAINS][$];
 endclass
 
@@ -138,7 +136,6 @@ class tb_cores;
   function void record_capture(int node);
     tb_capture_event event_item = new();
     event_item.cycle = cycle;
-    event_item.shifts = shifts_since_capture[node];
     for (int c = 0; c < CHAINS; c++) event_item.load[c] = chain[node][c];
     captures[node].push_back(event_item);
     shifts_at_capture[node].push_back(shifts_since_capture[node]);

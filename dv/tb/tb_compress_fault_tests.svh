@@ -263,6 +263,16 @@ class tb_compress_fault_tests extends tb_test_base;
     if (env.model.counter[CNT_CAPTURES] - prior != patterns)
       log.error($sformatf("%s: %0d captures of %0d patterns", what,
                           env.model.counter[CNT_CAPTURES] - prior, patterns));
+
+    // Each core shifted exactly L times between two clean captures
+    for (int n = 0; n < NODES; n++) begin
+      int size = env.cores.shifts_at_capture[n].size();
+      if (!env.shadow[0].enable[n]) continue;
+      for (int i = size - patterns + 1; i < size; i++)
+      if (i < 0 || env.cores.shifts_at_capture[n][i] != length)
+        log.error($sformatf("%s: node %0d shifted %0d times before a capture, L is %0d", what, n,
+                            (i < 0) ? -1 : env.cores.shifts_at_capture[n][i], length));
+    end
   endtask
 
   task automatic faults();

@@ -137,7 +137,7 @@ class tb_compress_fault_tests extends tb_test_base;
     captures = 2;
     for (int p = 0; p < 6; p++) begin
       counts = '{10, 10, 10, 10, 8};
-      mixed_pattern(0, counts, -1, frames);
+      mixed_pattern(0, counts, CAPTURE_BUDGET, frames);
       if (p == 1) target = frames[2];
       captures++;
     end
@@ -169,12 +169,12 @@ class tb_compress_fault_tests extends tb_test_base;
     for (int p = 0; p < 6; p++) begin
       counts.delete();
       env.gen.random_counts(length, 25, counts);
-      mixed_pattern(1, counts, -1, frames);
+      mixed_pattern(1, counts, CAPTURE_BUDGET, frames);
       foreach (frames[i]) after_join.push_back(frames[i]);
       captures++;
       if (p % 2 == 1) begin
         counts = '{24, 24};
-        mixed_pattern(0, counts, -1, frames);
+        mixed_pattern(0, counts, CAPTURE_BUDGET, frames);
         captures++;
       end
     end
@@ -393,7 +393,7 @@ class tb_compress_fault_tests extends tb_test_base;
     while (all.size() < total) begin
       tb_frame frames[$];
       int counts[$] = '{frame_count, frame_count, frame_count};
-      mixed_pattern(0, counts, -1, frames);
+      mixed_pattern(0, counts, CAPTURE_BUDGET, frames);
       foreach (frames[i]) all.push_back(frames[i]);
     end
 

@@ -73,16 +73,26 @@ module sw_seq_issue #(
   // list shifts down so that the compare starts from a flop. A done beat
   // leaves the list one cycle after its command, which only delays a shift
   // and keeps the unload release off the list's input.
-  logic [    HELD-1:0][SW_PSN_W-1:0] held;
-  logic [         1:0]               done_pop_q;
-  logic [    HELD_W:0]               held_count;
-  logic [    HELD_W:0]               held_keep;
-  logic [SW_PSN_W-1:0]               held_gap;
-  logic                              window_room;
-  logic                              held_push;
+  // Each entry also keeps the PSNs that follow its own inside the window, so
+  // that the room check is a set of equality compares. A subtraction of the
+  // two PSNs there missed the clock on the path into the beat queue.
+  logic [    HELD-1:0][    HELD-1:0][SW_PSN_W-1:0] held;
+  logic [         1:0]                             done_pop_q;
+  logic [    HELD_W:0]                             held_count;
+  logic [    HELD_W:0]                             held_keep;
+  logic [    HELD-1:0][SW_PSN_W-1:0]               held_reach;
+  logic [    HELD-1:0]                             in_reach;
+  logic                                            window_room;
+  logic                                            held_push;
 
-  assign held_gap    = rd_psn - held[0];
-  assign window_room = (held_count == '0) || (held_gap < SW_PSN_W'(HELD));
+  always_comb begin
+    for (int d = 0; d < HELD; d++) begin
+      held_reach[d] = rd_psn + SW_PSN_W'(d);
+      in_reach[d]   = (rd_psn == held[0][d]);
+    end
+  end
+
+  assign window_room = (held_count == '0) || (|in_reach);
   assign held_keep   = held_count - (HELD_W + 1)'(done_pop_q);
 
   // --------------------------------------------------------------------------
@@ -189,7 +199,7 @@ module sw_seq_issue #(
       // only the count tells whether it was shifted, which keeps the issue
       // decision off the entries' enables
       for (int i = 0; i < HELD; i++) begin
-        if (held_keep == (HELD_W + 1)'(i)) held[i] <= rd_psn;
+        if (held_keep == (HELD_W + 1)'(i)) held[i] <= held_reach;
         else if (i + 2 < HELD && done_pop_q == 2'd2) held[i] <= held[(i+2)%HELD];
         else if (i + 1 < HELD && done_pop_q == 2'd1) held[i] <= held[(i+1)%HELD];
       end

@@ -12,7 +12,7 @@ package sw_build_pkg;
       bus_width: 8,
       num_nodes: 2,
       max_chains: 4,
-      max_channels: 2,
+      max_channels: 1,
       num_mems: 2,
       num_groups: 1,
       mems_per_group: 2,

@@ -48,7 +48,7 @@ module sw_node_regs #(
   localparam int unsigned OFFSET_W = SW_NODE_SPAN_W;
   localparam int unsigned CHAIN_W = $clog2(CHAINS);
   localparam int unsigned LC_INDEX_W = CHAIN_W + 1;
-  localparam int unsigned OUT_W = $clog2(CH_MAX);
+  localparam int unsigned OUT_W = (CH_MAX > 1) ? $clog2(CH_MAX) : 1;
   localparam logic [SW_ADDR_W-OFFSET_W-1:0] WINDOW = SW_BASE_NODE[SW_ADDR_W-1:OFFSET_W] +
       (SW_ADDR_W - OFFSET_W)'(INDEX);
 

@@ -214,6 +214,14 @@ Interface Specification.
        ``resp_short_frames_stall``
      - ``seq``
      - ``c_overrun``, ``c_skip``, ``c_run_waits_input``
+   * - Scan compression (4.4, 5.2, 8.6, 9)
+     - ``compress_modes``, ``compress_capture``, ``compress_alternate``,
+       ``compress_xmask_join``, ``compress_faults``, ``campaign_compress``
+     - ``compress``, ``compress_xmask``, ``node``, ``sched``
+     - ``c_shift_stream``, ``c_shift_compare``,
+       ``c_shift_compressed_stream``, ``c_shift_compressed_compare``,
+       ``c_compress_q1``, ``c_compress_q2``, ``c_compress_q4``,
+       ``c_compress_q8``, ``c_compress_masked``, ``c_compress_masked_x``
    * - Resets (11, 14.8, 16.7)
      - ``reset_mid_frame``, ``reset_rst_only``, ``reset_trst_only``,
        ``reset_both``, ``src_reset``, ``reset_rst_release``,
@@ -979,6 +987,80 @@ begun in LOCKED costs lock once (LOCK_LOSS), and on the 32-bit bus the whole
 sync word with a fill header also counts in HDR_REJECT. A CUT record without
 a frame counts in no global counter and raises no interrupt.
 
+2.6 Scan Compression
+--------------------
+
+The reference model holds its own ring generator and compactor per node,
+written from section 8.6 of the Interface Specification with the tables
+typed from the specification. The ring changes only at a shift of its node
+in a compressed mode. The model returns the slot bits of section 4.4 in
+every mode, keeps output fails pending per frame and commits them with the
+frame's verdict like chain fails, counts them in their own counters and
+logs them with OUTPUTS set. The register check reads OUT_FAIL_COUNT and the
+LOG_KIND past the last entry only for nodes that were compressed in some
+bank, so that other runs make few extra reads. The scoreboard checks every
+egress frame bit by bit, and each core's shift count before every capture
+request.
+
+Each test runs on both builds with seed 1. The table gives the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``compress_modes``
+     - Both compressed modes with m = 1 and m = CH_MAX and every allowed q,
+       sharing banks with stream and compare nodes, chains shorter than L,
+       shifts with k >= l_c, X-masked chains that hold faults, a pattern
+       abandoned after a lost frame, and banks that break rules 7, 8, 4
+       and 5 with compressed nodes
+     - Egress, fail counts of both kinds, the log with LOG_KIND, the error
+       codes and X-mask read-back
+   * - ``compress_capture``
+     - Single-frame patterns at P = W and short patterns whose last command
+       carries the capture, with compressed and uncompressed nodes in one
+       bank and a fail on the last shift. Three LAST frames are sent with
+       no idle beats after them, so that the capture follows the last shift
+       without waiting for the verdict
+     - Each core's shift count before its capture, and the commit of the
+       last shift's fail in its own pattern. The test fails if no capture
+       followed its last shift directly
+   * - ``compress_alternate``
+     - Node 2 in compare mode in bank 0 and in compressed compare mode with
+       q = 4 in bank 1, alternating by pattern, with fails on both sides and
+       a CLEAR
+     - Both counter sets and the OUTPUTS bit of every log entry by pattern
+       number
+   * - ``compress_xmask_join``
+     - Node 0 shifts back to back in bank 0 while node 1 joins through bank
+       1 in compressed compare mode, with a new X-mask and chain 5 driving
+       X. Writes of the X-mask to bank 0 while it is in use. The run keeps
+       the design in four states (``+FOUR_STATE``)
+     - No unknown bit on ``pkt_out_data`` while ``pkt_out_valid``, the
+       egress against the model, PSLVERR with VALID0 kept and the X-mask
+       unchanged for the refused writes
+   * - ``compress_faults``
+     - An overrun, a CRC error in a middle frame and ``rst_n`` inside
+       compressed patterns, each followed by clean compressed patterns
+     - Egress, records, counts and log, and exactly L shifts of every core
+       between clean captures
+   * - ``campaign_compress``
+     - The bit-error campaign stream of 300 frames (small build) or 120
+       frames (large build) with compressed nodes
+     - Every corrupted frame flagged and no capture on one
+
+The decompressor and the compactor also have a unit testbench
+(``compress``) with a model of its own, and the four-state runs
+``compress_xmask`` check that a masked chain carrying X leaves every output
+known. The scheduler unit testbench checks codes 7 and 8, their order
+against the other rules, the four-bit error fields and the X-mask register
+rules. The bounded proof ``node_modes`` in ``make formal`` shows that two
+nodes whose maps differ only in their mode fields shift and raise
+``capture_req`` in the same cycles (``formal/README.rst``, section 5).
+
 3 Cover Points
 ==============
 
@@ -1099,6 +1181,25 @@ table lists the points.
      - The power-up load of the repair image ends (``repair_done`` rises)
    * - ``c_bist_run_done``
      - A BIST group ends a run
+   * - ``c_shift_stream``
+     - A node shifts in stream mode
+   * - ``c_shift_compare``
+     - A node shifts in compare mode
+   * - ``c_shift_compressed_stream``
+     - A node shifts in compressed stream mode
+   * - ``c_shift_compressed_compare``
+     - A node shifts in compressed compare mode
+   * - ``c_compress_q1``, ``c_compress_q2``, ``c_compress_q4``,
+       ``c_compress_q8``
+     - A compressed shift with q = 1, 2, 4 or 8 (8 in the large build only)
+   * - ``c_compress_masked``
+     - A compressed shift with the X-mask bit set for a chain below the
+       chain count
+   * - ``c_compress_masked_x``
+     - The same, with that chain's ``scan_out`` unknown. The coverage
+       models hold two states, so this point is listed as not reachable
+       there (``dv/coverage/known_unhit``), and ``compress_xmask_join``
+       checks the case in the four-state simulator
 
 The three cases of the pin give-up that the test plan names for cover
 points (a cut inside a delivered frame, a cut with only part of a sync word

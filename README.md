@@ -1,7 +1,8 @@
 # Soapwort-PSN
 
 Soapwort-PSN is a packetized scan and memory-repair subsystem for automotive
-radar chips. This is release 1.0. A tester sends frames of scan packets over
+radar chips. This is release 1.0 with scan compression added in the nodes.
+A tester sends frames of scan packets over
 a 32-bit (large build) or 8-bit (small build) packet bus. Every scan node
 takes its slot of each packet, shifts its core's chains, compares the
 responses on chip and returns them in the same bit positions of the egress
@@ -37,7 +38,15 @@ and keep the repair image in fuses.
 - Responses unloaded in the command stream behind their shifts, so every node
   keeps a window of four packets and the lag after a capture window is held
   once, in the egress output queue.
-- Per-chain saturating fail counts and a 32-entry fail log per node, committed
+- Scan compression in every node: a 32-bit ring generator with a phase
+  shifter feeds the chains from up to CH_MAX input channels (8 in the large
+  build, 4 in the small build), and an X-masked XOR compactor returns 1, 2,
+  4 or 8 outputs. Compressed stream and compressed compare modes sit beside
+  stream and compare in the same bank, with the same latencies, and the
+  X-mask is banked so that a node can join with a new mask while the other
+  bank is in use.
+- Per-chain and per-output saturating fail counts and a 32-entry fail log per
+  node whose entries say whether they hold chain or output fails, committed
   only for frames that passed their CRC.
 - Egress frames with response bits in owned positions, the ingress bits
   elsewhere, a status header that reports every frame verdict and capture
@@ -68,6 +77,7 @@ and keep the repair image in fuses.
 | Packet bus width      | 32          | 8           |
 | Scan nodes            | 48          | 6           |
 | Chains per node       | 64          | 32          |
+| Channels per compressed node, CH_MAX | 8 | 4      |
 | Widest packet (bits)  | 4,096       | 1,024       |
 
 The file lists `rtl/sw_psn_large.f` and `rtl/sw_psn_small.f` select the
@@ -446,3 +456,54 @@ check, or a weakness found by a probe or by reasoning.
     tests that also run on the small build (`dv/coverage/not_run`), so a
     line that only a unit bench or only the large build reaches can lose its
     coverage unnoticed while the totals stay above 90 %.
+42. The slot bit proof (`make formal`, `slot_bits`) assumes uncompressed
+    maps, because its accounting models the stream and compare slot layouts
+    only. The slot assembly is the same in every mode, and the compressed
+    slot bits are checked against the reference model in the top-level
+    `compress_*` tests, but not proved.
+43. The mode proof `node_modes` is bounded: depth 200 with four chains and
+    CH_MAX of 1, depth 150 with eight chains and CH_MAX of 2, P of 8 to 16
+    and L of 1 to 3. It leaves out chain lengths, the configuration bus,
+    unload-only commands, skipped packets and the command tree, and it
+    covers the cycles of `shift` and `capture_req` only.
+44. The cover point `c_compress_masked_x` (a masked chain with an unknown
+    `scan_out` in a compressed shift) cannot be hit in the coverage models,
+    which hold two states (`dv/coverage/known_unhit`).
+    `compress_xmask_join` checks the case in the four-state simulator.
+45. `compress_capture` reaches a capture that follows the pattern's last
+    shift directly only with LAST frames sent without the idle beats that
+    the interface specification (section 8.5) asks for at P = W. With the
+    idle beats kept, every capture waits for the frame's verdict. The test
+    fails when no capture followed its last shift directly, which depends on
+    the design's latencies rather than on a figure of the specification.
+46. Section 8.6 of the interface specification clears the ring at k = 0,
+    where k counts within a pattern. For frames outside a pattern (before
+    the first FIRST frame, or after an abandoned pattern) the design and the
+    reference model both continue the node's shift index, so the ring is not
+    cleared there. No test sends compressed frames outside a pattern.
+47. The node assertion `a_no_shift_in_ack` is stricter than section 8.3 for
+    cores that break A_MAX: a core that holds `capture_ack` past T_TO while
+    the next capture command clears the timeout with a shift in flight
+    fires it. The testbench cores keep within A_MAX.
+48. The X-masks of both banks (C_MAX bits per node and bank) are held in the
+    slot scheduler and carried to the nodes, so the scheduler grew from
+    23,298 to 59,003 cells in the large build (`make synth-large`), 6,144 of
+    its flops being X-mask bits.
+49. A compressed node with a chain count of zero has a slot of max(m, q) or
+    m + 2q bits, so a lower node that overlaps it fails rule 5 before that
+    node fails rule 3, where an uncompressed node with no chains has an
+    empty slot.
+50. The top-level reference model and its pattern builder share one ring
+    and compactor implementation, so an error common to both would pass the
+    top-level tests. The unit testbenches of the compressor (`compress`)
+    and of the node (`node`) have copies of their own.
+51. The older top-level tests leave 32 idle beats after a LAST frame, below
+    the T_W of 40 that section 8.5 asks for where P < 3W/2 or frames are
+    shorter than 256 beats. They pass, but outside the figure that the
+    specification promises. The compression tests leave 40.
+52. Two timing changes made with the compression have no equivalence proof
+    against the logic before them: the node's remaining pattern length
+    formed for both banks and picked by the command's bank, and the
+    sequencer's window room check by equality with stored PSNs instead of a
+    subtraction. The node and sequencer unit benches and the top-level tests
+    pass on both.

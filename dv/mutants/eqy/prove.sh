@@ -26,6 +26,8 @@ rm -rf "$work"
 mkdir -p "$work/gold" "$work/gate"
 cp -r "$root/rtl" "$work/gold/rtl"
 cp -r "$root/rtl" "$work/gate/rtl"
+cp "$root/formal/sw_build_pkg_formal.sv" "$work/gold/rtl/build/"
+cp "$root/formal/sw_build_pkg_formal.sv" "$work/gate/rtl/build/"
 cp "$here/$id/$id.eqy" "$work/"
 
 # Mutant line, found as dv/mutants/run.py finds it

@@ -561,45 +561,8 @@ the mode sets the map end registers that bound the owned lanes. A fail log
 entry is one bit wider for the OUTPUTS bit, and the per-output fail counts
 follow the rules of the chain counts in a set of CH_MAX counters of their own.
 
-The next table compares the node of the large build before and after
-compression, as reported by ``make synth-unit UNIT=sw_node
-UNIT_LIST=rtl/node/sw_node.f`` at the slow corner. Synthesis moves the phase
-shifter's XOR trees out of ``sw_node_decomp`` into the node's own logic, and
-the compactor and the log RAM are counted in ``sw_node_cmp``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Before
-     - After
-   * - Cells, whole node
-     - 42,442
-     - 44,440
-   * - Cells, ``sw_node`` own logic
-     - 10,476
-     - 11,690
-   * - Cells, ``sw_node_cmp``
-     - 16,656
-     - 17,126
-   * - Cells, ``sw_node_resp``
-     - 8,479
-     - 8,662
-   * - Cells, ``sw_node_regs``
-     - 6,779
-     - 6,801
-   * - Cells, ``sw_node_capture``
-     - 52
-     - 52
-   * - Cells, ``sw_node_decomp``
-     - none
-     - 109
-   * - Flops
-     - 7,376
-     - 7,558
-   * - Setup slack at 80 MHz, ideal clock (ns)
-     - 0.092
-     - 0.129
+The node's cells before and after compression are given per submodule in
+the synthesis document (section 4.1).
 
 3.7 Egress
 ----------

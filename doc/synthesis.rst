@@ -283,6 +283,106 @@ the fail log, the chain lengths and registers, and the compare logic are
 required features and stay. The sequencer and the egress grew by the
 queues that now hold the capture-window lag once for all nodes.
 
+4.1 Scan compression
+--------------------
+
+Scan compression adds the ring, the XOR trees of the phase shifter and the
+compactor and the output fail counts to every node, and both banks'
+X-masks to the slot scheduler, which carries them to the nodes. The table
+gives one large-build node alone before and after compression, from ``make
+synth-unit UNIT=sw_node UNIT_LIST=rtl/node/sw_node.f`` at the slow corner.
+Synthesis moves the phase shifter's XOR trees out of ``sw_node_decomp``
+into the node's own logic, and the compactor and the fail log are counted
+in ``sw_node_cmp``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Cells, whole node
+     - 42,442
+     - 44,440
+   * - Cells, ``sw_node`` own logic
+     - 10,476
+     - 11,690
+   * - Cells, ``sw_node_cmp``
+     - 16,656
+     - 17,126
+   * - Cells, ``sw_node_resp``
+     - 8,479
+     - 8,662
+   * - Cells, ``sw_node_regs``
+     - 6,779
+     - 6,801
+   * - Cells, ``sw_node_capture``
+     - 52
+     - 52
+   * - Cells, ``sw_node_decomp``
+     - none
+     - 109
+   * - Flops
+     - 7,376
+     - 7,558
+   * - Setup slack at 80 MHz, ideal clock (ns)
+     - 0.092
+     - 0.129
+
+The next table gives the units that compression changed in the whole
+builds, release 1.0 against the compression commit 4626b98, from ``make
+synth-large`` and ``make synth-small``. The 48 nodes of the large build grew
+by 4.6 %, inside the budget of 10 %. The slot scheduler more than doubled,
+because it holds the X-masks of both banks (6,144 flops in the large build)
+and a slot width per mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Large, release
+     - Large, compression
+     - Small, release
+     - Small, compression
+   * - ``sw_node`` (48 and 6 nodes)
+     - 2,075,978
+     - 2,171,995
+     - 144,131
+     - 152,055
+   * - ``sw_slot_sched``
+     - 23,298
+     - 59,019
+     - 3,611
+     - 6,296
+   * - ``sw_shift_seq``
+     - 45,749
+     - 46,378
+     - 28,591
+     - 29,667
+   * - Whole build
+     - 2,421,112
+     - 2,555,348
+     - 247,745
+     - 259,150
+   * - Flops
+     - 429,097
+     - 445,318
+     - 46,790
+     - 48,328
+   * - Worst setup slack, ``clk``
+     - 0.107 ns
+     - -0.258 ns
+     - 0.212 ns
+     - -0.032 ns
+   * - Worst setup slack, ``clk``, no wires
+     - 4.690 ns
+     - 4.704 ns
+     - 4.691 ns
+     - 4.640 ns
+
+The sequencer's change is the window room check of section 5. No other
+unit's RTL changed.
+
 5 Timing Closure
 ================
 
@@ -360,13 +460,28 @@ worst ``clk`` slack after each step of RTL changes.
      - Small: framer header (``u_candidate/s3_header_q``) into the delay
        line. Large: source next frame address (``fetch_addr`` into
        ``u_fetch/next_frame_addr``)
+   * - Scan compression in the nodes, X-masks in the slot scheduler
+       (commit 2d99bb4)
+     - -0.153 ns (small), 0.070 ns (large)
+     - Small: sequencer window room check (``rd_psn`` less the oldest held
+       PSN) into the beat queue count
+   * - Window room check by equality with the PSNs each held entry reaches
+       (commit 4626b98)
+     - -0.032 ns (small), -0.258 ns (large)
+     - Small: framer SEQ window check (``ref_seq_q``) into the delay line,
+       two endpoints. Large: redundancy analysis record of BIST group 3
+       (``u_store/fill`` into ``rec``), nine endpoints
 
 Each figure was measured by ``make synth-small`` or ``make synth-large`` on
 the RTL of that step, except the third, which came from the same script with
 a longer path report. The source step and the three scan path steps were
 made side by side and measured apart, so the rows between them do not
-contain each other's changes. The release meets the setup target on both
-clocks of both builds, and no endpoint fails.
+contain each other's changes. The release met the setup target on both
+clocks of both builds. With scan compression neither build meets it: the
+sequencer path that failed first was changed, and the next run failed in
+the framer (small) and in a BIST group (large), units whose RTL did not
+change. The best figures are 0.070 ns (large, commit 2d99bb4) and -0.032 ns
+(small, commit 4626b98). The README lists the miss as a known issue.
 
 The table lists the closest endpoints of release 1.0 in the large build.
 
@@ -401,6 +516,14 @@ buffering of that bit, which reaches every map field, no longer lies in
 front of the bound arithmetic. That change was proved equal to the former
 lookup on both builds by an equivalence check of the module alone (not
 committed). No latency at the ports changed.
+
+The sequencer stalls a shift while the node windows hold four packets. It
+compared the read PSN with the oldest held PSN through a subtraction, which
+failed the clock in the small build with scan compression. Each held entry
+now stores the PSNs that follow its own inside the window, and the check is
+a set of equality compares with the read PSN. The change has no equivalence
+proof against the subtraction. The sequencer unit benches and the top-level
+tests pass on it.
 
 Slack moves between runs of units whose RTL did not change, because
 synthesis trades spare time for area across the whole design. The

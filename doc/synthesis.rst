@@ -664,14 +664,18 @@ check prints one row per run and ends with the count of runs that pass.
 6.4 Results
 -----------
 
-The figures come from ``make pnr`` on the design, constraints and layout
-settings of release 1.0. Slack is in ns after extraction of the routed wires,
-area counts cells and macros without fill, and time is the wall-clock time of
-synthesis and layout of the run on three or four cores of a shared machine.
-The eleven large-build unit runs were made with ``make pnr`` and three
-cores, and each has 0 unrouted nets, 0 router DRC violations, both supply
-nets joined and a routed netlist proved equal to its RTL (11 of 11 pass in
-the run check). 650EXT The table gives the figures of each run.
+The figures come from ``make pnr``. Slack is in ns after extraction of the
+routed wires, area counts cells and macros without fill, and time is the
+wall-clock time of synthesis and layout of the run on three or four cores of
+a shared machine. The runs ``small``, ``node`` and ``slot_sched`` were made
+on the design with scan compression (commit 4626b98) and ``shift_seq`` on
+commit 75f684b, whose sequencer is the same, each with four cores. The other
+eight runs are those of release 1.0, made with three cores, whose units did
+not change. Each run has 0 unrouted nets, 0 router DRC violations, both
+supply nets joined and a routed netlist proved equal to its RTL. The
+``slot_sched`` run uses 18 % core utilization, because the ports that carry
+both banks' X-masks need a longer die edge than the default 40 % gives. The
+table gives the figures of each run.
 
 .. list-table::
    :header-rows: 1
@@ -686,23 +690,23 @@ the run check). 650EXT The table gives the figures of each run.
      - Hold, fast
      - Time (s)
    * - ``small``
-     - 315,517
+     - 327,689
      - 18
-     - 6,127,955
-     - 3.410
-     - 0.410
-     - 6.578
-     - 0.214
-     - 650
+     - 6,291,146
+     - 4.146
+     - 0.348
+     - 7.166
+     - 0.219
+     - 894
    * - ``node``
-     - 48,222
+     - 50,538
      - 0
-     - 729,296
-     - 4.781
-     - 0.329
-     - 7.132
-     - 0.173
-     - 191
+     - 756,788
+     - 4.040
+     - 0.383
+     - 6.842
+     - 0.179
+     - 145
    * - ``bist_group``
      - 17,194
      - 0
@@ -740,23 +744,23 @@ the run check). 650EXT The table gives the figures of each run.
      - 0.181
      - 71
    * - ``shift_seq``
-     - 55,988
+     - 56,644
      - 12
-     - 1,755,962
-     - 5.649
-     - 0.234
-     - 7.472
-     - 0.164
-     - 304
+     - 1,781,039
+     - 5.458
+     - 0.161
+     - 7.491
+     - 0.129
+     - 469
    * - ``slot_sched``
-     - 26,686
+     - 72,100
      - 0
-     - 387,276
-     - 4.293
-     - 0.285
-     - 6.978
-     - 0.199
-     - 122
+     - 1,078,358
+     - 3.021
+     - 0.344
+     - 6.498
+     - 0.192
+     - 281
    * - ``egress``
      - 44,310
      - 4

@@ -156,61 +156,64 @@ Runs listed in `dv/known_failures.list` are reported apart and do not fail
 ## Measured Results
 
 Each figure below names the make target that measured it. Targets from the
-requirements are shown beside the figure. Every figure was measured on release
-1.0. The runs were made in clones of commits a25bd69 (layout of the
-large-build units), f1d0cce (synthesis, equivalence and the single-test
-targets), 903f7b7 (`.ci/run`), c561b68 (`make mutants`) and 58bc8f8
-(layout of the small build), and the design, testbench, constraint and
-script files that each run reads are the same in all of them and in the
-release, apart from the small build's layout settings, which only its own
-run reads, and one case of the framer unit bench (`no_beat_after_reset`)
-added after the `.ci/run` measurement.
+requirements are shown beside the figure. Figures marked release 1.0 were
+measured on release 1.0 (commits a25bd69, f1d0cce, 903f7b7, c561b68 and
+58bc8f8, as recorded at the release) and come from units and runs that scan
+compression did not change. The other figures were measured with scan
+compression, on commit 4626b98 (synthesis, the `small`, `node` and
+`slot_sched` layouts and `make equiv`), on 75f684b (`make efficiency`,
+`make campaign` and the `shift_seq` layout, whose RTL differs from 4626b98
+only in one line of the node's register block that keeps a select one bit
+wide when CH_MAX is 1) or on the landed commit (`.ci/run`).
 
 | Figure                                   | Measured                     | Target        | Make target       |
 |------------------------------------------|------------------------------|---------------|-------------------|
 | Bus bits carrying scan data (13, 7 and 29 chains, P = 49, 256-word frames, cores at 4 cycles) | 98.69 % | at least 97 % | `make efficiency` |
 | Bit-error campaign, large build (2,000 frames) | 150 corrupted, 150 flagged, no capture on a corrupted pattern, worst relock 2.00 frame lengths | every corrupted frame flagged, relock within 2 frame lengths | `make campaign` |
-| Bit-error campaign, small build (2,000 frames) | 158 corrupted, 158 flagged, worst relock 1.66 frame lengths | as above | `make test` (`campaign small`) |
-| BIRA repairs of maps that the exhaustive search can repair, unit testbench | 1,630 of 1,630 (100 %), no unsafe repair | at least 99 % | `make bira-rate` |
-| Memory repair at the top level, small build, 1,007 random maps with fails | 865 of 865 repairable maps repaired (100 %), no unsafe repair | at least 99 % | `make mem-campaign` |
-| Power-up repair, large build, full image (62 records), copy A uncorrectable in every word, read latency 150 cycles | 9,960 cycles | within 12,000 cycles | `make powerup` |
-| Small build synthesis at the slow corner | 247,745 cells, 46,790 flops, 18 SRAM macros, worst `clk` setup slack 0.212 ns (4.691 ns without wires), `tck` 9.754 ns, no failing endpoint | 0 ns or more | `make synth-small` |
-| Large build synthesis at the slow corner | 2,421,112 cells, 429,097 flops, 18 SRAM macros, worst `clk` setup slack 0.107 ns (4.690 ns without wires), `tck` 9.751 ns, no failing endpoint | 0 ns or more | `make synth-large` |
-| Scan node cells, large build (48 nodes) | 2,075,978, from 3,068,096 before the response path change | | `make synth-large` |
+| Bit-error campaign, small build (2,000 frames), release 1.0 | 158 corrupted, 158 flagged, worst relock 1.66 frame lengths | as above | `make test` (`campaign small`) |
+| Bit-error campaign with compressed nodes, small build (300 frames) | 28 corrupted, 28 flagged, no capture on a corrupted pattern | every corrupted frame flagged | `make test` (`campaign_compress small`) |
+| BIRA repairs of maps that the exhaustive search can repair, unit testbench, release 1.0 | 1,630 of 1,630 (100 %), no unsafe repair | at least 99 % | `make bira-rate` |
+| Memory repair at the top level, small build, 1,007 random maps with fails, release 1.0 | 865 of 865 repairable maps repaired (100 %), no unsafe repair | at least 99 % | `make mem-campaign` |
+| Power-up repair, large build, full image (62 records), copy A uncorrectable in every word, read latency 150 cycles, release 1.0 | 9,960 cycles | within 12,000 cycles | `make powerup` |
+| Small build synthesis at the slow corner | 259,150 cells, 48,328 flops, 18 SRAM macros, worst `clk` setup slack -0.032 ns (two framer endpoints, 4.640 ns without wires), `tck` 9.754 ns | 0 ns or more (missed, known issue 1) | `make synth-small` |
+| Large build synthesis at the slow corner | 2,555,348 cells, 445,318 flops, 18 SRAM macros, worst `clk` setup slack -0.258 ns (nine endpoints of one BIST group, 4.704 ns without wires), `tck` 9.751 ns; 0.070 ns on commit 2d99bb4 | 0 ns or more (missed, known issue 1) | `make synth-large` |
+| Scan node cells, large build (48 nodes) | 2,171,995 with scan compression, from 2,075,978 in release 1.0 (4.6 % more) | at most 10 % more | `make synth-large` |
 | RTL line and branch coverage, both builds merged | 97.9 % of lines, 97.7 % of branches after exclusions, 50 of 50 cover points hit, on every small-build top-level run and three large-build runs (the runs left out are listed with their reason in `dv/coverage/not_run`) | 90 % each, every cover point | `make coverage` |
 | Mutants (30 drawn) | 26 killed, 2 proved equivalent, 2 waived | every mutant killed or proved, at most 2 waived | `make mutants` |
-| Gate-level test `basic`, small-build netlist | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
-| Control outputs after reset from X, small-build netlist | none unknown, with either reset released first | every control output known | `make gate` |
-| Equivalence of the synthesized small build with its RTL | equivalent, 5,521 compare points (2,293 outputs, 3,228 macro pins), 165 s | equal | `make equiv` |
-| Equivalence of synthesized large-build units with their RTL | 11 of 11 equivalent | equal | `make equiv-units` |
+| Gate-level test `basic`, small-build netlist of the `small` layout run | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
+| Control outputs after reset from X, small-build netlist of the `small` layout run | none unknown, with either reset released first | every control output known | `make gate` |
+| Equivalence of the synthesized small build with its RTL | equivalent, 5,521 compare points (2,293 outputs, 3,228 macro pins), 147 s, netlist of the `small` layout run | equal | `make equiv` |
+| Equivalence of a synthesized large-build node with its RTL | equivalent, 233 compare points, on commit 2d99bb4, netlist of its `node` layout run | equal | `make equiv` |
+| Equivalence of synthesized large-build units with their RTL, release 1.0 | 11 of 11 equivalent | equal | `make equiv-units` |
 | Formal proofs | framer relock to depth 44 (frames of COUNT zero) and 60 (one 64-bit packet, false sync in payload), noise up to 13 cycles in both, CRC lemma by k-induction at every depth, slot bit accounting to depth 15, all pass, 176 s with the checks side by side | | `make formal` |
 
 `make pnr` lays out the small build whole and the large build unit by unit
-(its trees, reset synchronizers and top-level glue are not laid out). Every
-run was made on the release commit's design, constraints and layout
-settings. The eleven large-build unit runs (`make pnr` with `PNR_RUNS`
-naming them) and the small build (`make pnr PNR_RUNS=small`) each have all
-nets routed, no router DRC violation, positive setup and hold slack at the
-slow and fast corners after extraction and a routed netlist proved equal to
-its RTL, 12 of 12 runs passing the run check, and `make gate` passes on the
-small build's synthesized netlist. The small build passed at the third
-attempt. At the former 40 % core utilization the router still held 19
-spacing violations after about 85 minutes and was stopped, and at 32 % it
-routed cleanly but kept -0.031 ns of hold slack at the slow corner, so its
-layout now uses 32 % and a hold repair margin of 0.3 ns
-(`syn/pnr/small.mk`). Each time is that of synthesis and layout on three
-(units) or four (small) cores of a shared machine.
+(its trees, reset synchronizers and top-level glue are not laid out). The
+runs of the units that scan compression changed were made again on its
+design: `small` and `node` (the runs the compression work had to pass),
+`slot_sched` and `shift_seq`. Each of these has all nets routed, no router
+DRC violation, positive setup and hold slack at the slow and fast corners
+after extraction and a routed netlist proved equal to its RTL, and `make
+gate` passes on the small build's synthesized netlist (`basic` with 13,520
+cycles and 39 egress frames as in RTL, every control output known after
+reset from X with either reset first). The `small` run passed at its first
+attempt with the settings of release 1.0. The `slot_sched` run stopped at
+pin placement at the default 40 % core utilization, because the X-masks of
+both banks leave the scheduler on 9,087 ports, and passed at 18 %
+(`syn/pnr/slot_sched.mk`). The other eight unit runs are those of release
+1.0, whose units did not change. Each time is that of synthesis and layout
+on three (release units) or four cores of a shared machine.
 
 | Run | Part | Cells | Macros | Area (um2) | Setup slow / fast (ns) | Hold slow / fast (ns) | Time (s) |
 |-----|------|-------|--------|------------|------------------------|-----------------------|----------|
-| `small` | small build, whole | 315,517 | 18 | 6,127,955 | 3.410 / 6.578 | 0.410 / 0.214 | 650 |
-| `node` | large build, one scan node | 48,222 | 0 | 729,296 | 4.781 / 7.132 | 0.329 / 0.173 | 191 |
+| `small` | small build, whole | 327,689 | 18 | 6,291,146 | 4.146 / 7.166 | 0.348 / 0.219 | 894 |
+| `node` | large build, one scan node | 50,538 | 0 | 756,788 | 4.040 / 6.842 | 0.383 / 0.179 | 145 |
 | `bist_group` | large build, one BIST group with BIRA | 17,194 | 0 | 224,802 | 6.060 / 7.690 | 0.281 / 0.192 | 279 |
 | `repair_chain` | large build, one repair chain | 7,434 | 0 | 123,454 | 4.641 / 4.851 | 0.242 / 0.193 | 151 |
 | `fuse_ctrl` | large build, fuse controller | 23,666 | 0 | 367,302 | 4.088 / 4.621 | 0.317 / 0.196 | 239 |
 | `framer` | large build, framer | 7,459 | 0 | 115,984 | 2.748 / 4.067 | 0.258 / 0.181 | 71 |
-| `shift_seq` | large build, sequencer | 55,988 | 12 | 1,755,962 | 5.649 / 7.472 | 0.234 / 0.164 | 304 |
-| `slot_sched` | large build, slot scheduler | 26,686 | 0 | 387,276 | 4.293 / 6.978 | 0.285 / 0.199 | 122 |
+| `shift_seq` | large build, sequencer | 56,644 | 12 | 1,781,039 | 5.458 / 7.491 | 0.161 / 0.129 | 469 |
+| `slot_sched` | large build, slot scheduler | 72,100 | 0 | 1,078,358 | 3.021 / 6.498 | 0.344 / 0.192 | 281 |
 | `egress` | large build, egress | 44,310 | 4 | 1,006,492 | 6.089 / 7.663 | 0.321 / 0.191 | 328 |
 | `axi_src` | large build, in-system source | 7,813 | 2 | 399,060 | 4.258 / 4.691 | 0.239 / 0.182 | 77 |
 | `tap_cfg` | large build, TAP side | 29,754 | 0 | 487,286 | 7.610 / 8.340 | 0.463 / 0.198 | 140 |

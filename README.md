@@ -228,14 +228,24 @@ gives the synthesis figures per unit and per node submodule.
 Each line is a missed target, a feature not yet built, a failing or missing
 check, or a weakness found by a probe or by reasoning.
 
-1. Setup timing meets the clocks in synthesis with little margin: 0.107 ns
-   on `clk` in the large build (`make synth-large`) and 0.212 ns in the
-   small build (`make synth-small`), with an ideal clock. Slack moves by up
-   to 2.9 ns between synthesis runs of units whose RTL did not change,
-   because synthesis trades spare time for area across the whole design. One
-   such run buffered the unload bank bit of a node's command through a chain
-   of 13 inverters and missed the clock by 2.496 ns in 28 endpoints of one
-   node, which resolving both banks side by side in the node removed.
+1. Setup timing misses `clk` in synthesis with scan compression, after two
+   attempts. The first synthesis (commit 2d99bb4) met it in the large build
+   with 0.070 ns and missed it by 0.153 ns in the small build, in the
+   sequencer's window room check. That check was changed to equality
+   compares, and the second synthesis (commit 4626b98) missed by 0.032 ns in
+   the small build (two framer endpoints, the SEQ window check into the
+   delay line) and by 0.258 ns in the large build (nine endpoints of the
+   redundancy analysis of one BIST group), units whose RTL did not change
+   (`make synth-small`, `make synth-large`, ideal clock). The best figures
+   are 0.070 ns (large) and -0.032 ns (small). Slack moves by up to 2.9 ns
+   between synthesis runs of units whose RTL did not change, because
+   synthesis trades spare time for area across the whole design, and its
+   layout estimate met the clock in both runs (0.005 ns small, 0.05 ns
+   large). Every routed run of `make pnr` has more than 3 ns of setup slack
+   at the slow corner. One earlier run buffered the unload bank bit of a
+   node's command through a chain of 13 inverters and missed the clock by
+   2.496 ns in 28 endpoints of one node, which resolving both banks side by
+   side in the node removed.
 2. `make pnr` runs no antenna check and no DRC or LVS of the GDS beyond the
    router's own DRC. It lays out the large build unit by unit, without its
    distribution and merge trees, reset synchronizers and top-level glue, and

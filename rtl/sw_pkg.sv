@@ -324,8 +324,7 @@ package sw_pkg;
 
   // Free control and unload entries a frame start needs to be admitted. The
   // last admitted frame can still take three control items.
-  function automatic int unsigned sw_admit_reserve(int unsigned bus_width,
-                                                   int unsigned tree_levels,
+  function automatic int unsigned sw_admit_reserve(int unsigned bus_width, int unsigned tree_levels,
                                                    int unsigned beat_fifo_depth);
     return (2 * SW_WINDOW_BUDGET + beat_fifo_depth + sw_credit_loop(tree_levels) +
             sw_frame_min(bus_width) - 1) / sw_frame_min(bus_width) + 3;

@@ -83,52 +83,52 @@ module sw_slot_sched #(
   // Bank registers
   // --------------------------------------------------------------------------
 
-  logic     [       1:0][    FIELD_W-1:0] reg_p;
-  logic     [       1:0][SW_PATLEN_W-1:0] reg_l;
-  logic     [       1:0][ SW_COUNT_W-1:0] reg_limit;
-  map_reg_t [       1:0][      NODES-1:0] reg_map;
-  logic     [       1:0][      NODES-1:0][ CHAINS-1:0] reg_xmask;
-  logic     [       1:0]                  valid;
-  logic     [       1:0]                  busy;
-  logic     [       1:0]                  stale;
-  err_e     [       1:0]                  err;
-  logic     [       1:0][     NODE_W-1:0] err_node;
+  logic     [       1:0][    FIELD_W-1:0]             reg_p;
+  logic     [       1:0][SW_PATLEN_W-1:0]             reg_l;
+  logic     [       1:0][ SW_COUNT_W-1:0]             reg_limit;
+  map_reg_t [       1:0][      NODES-1:0]             reg_map;
+  logic     [       1:0][      NODES-1:0][CHAINS-1:0] reg_xmask;
+  logic     [       1:0]                              valid;
+  logic     [       1:0]                              busy;
+  logic     [       1:0]                              stale;
+  err_e     [       1:0]                              err;
+  logic     [       1:0][     NODE_W-1:0]             err_node;
 
   // --------------------------------------------------------------------------
   // Address decode
   // --------------------------------------------------------------------------
 
-  logic                                   hit;
-  logic                                   take;
-  logic     [      11:0]                  offset;
-  logic                                   in_bank;
-  logic                                   req_bank;
-  logic     [       9:0]                  local_off;
-  logic                                   is_p;
-  logic                                   is_l;
-  logic                                   is_limit;
-  logic                                   is_map;
-  logic                                   is_xmask;
-  logic                                   is_ctrl;
-  logic                                   is_status;
-  logic     [       7:0]                  map_index;
-  logic     [NODE_W-1:0]                  map_node;
-  map_reg_t                               map_old;
-  logic     [       5:0]                  xmask_index;
-  logic     [NODE_W-1:0]                  xmask_node;
-  logic                                   xmask_half;
-  logic     [CHAINS-1:0]                  xmask_cur;
-  logic     [      63:0]                  xmask_old;
-  logic                                   mapped;
-  logic     [      31:0]                  mask;
-  logic     [      31:0]                  rdata;
-  logic     [      31:0]                  wval;
-  logic     [      31:0]                  old;
-  logic                                   bank_locked;
-  logic     [       1:0]                  commit_req;
-  logic                                   commit_refused;
-  logic                                   write_ok;
-  logic                                   error;
+  logic                                               hit;
+  logic                                               take;
+  logic     [      11:0]                              offset;
+  logic                                               in_bank;
+  logic                                               req_bank;
+  logic     [       9:0]                              local_off;
+  logic                                               is_p;
+  logic                                               is_l;
+  logic                                               is_limit;
+  logic                                               is_map;
+  logic                                               is_xmask;
+  logic                                               is_ctrl;
+  logic                                               is_status;
+  logic     [       7:0]                              map_index;
+  logic     [NODE_W-1:0]                              map_node;
+  map_reg_t                                           map_old;
+  logic     [       5:0]                              xmask_index;
+  logic     [NODE_W-1:0]                              xmask_node;
+  logic                                               xmask_half;
+  logic     [CHAINS-1:0]                              xmask_cur;
+  logic     [      63:0]                              xmask_old;
+  logic                                               mapped;
+  logic     [      31:0]                              mask;
+  logic     [      31:0]                              rdata;
+  logic     [      31:0]                              wval;
+  logic     [      31:0]                              old;
+  logic                                               bank_locked;
+  logic     [       1:0]                              commit_req;
+  logic                                               commit_refused;
+  logic                                               write_ok;
+  logic                                               error;
 
   assign hit         = cfg_req.valid && (cfg_req.addr[19:12] == WINDOW);
   assign take        = hit && !cfg_rsp.ready;
@@ -340,7 +340,9 @@ module sw_slot_sched #(
                                                    logic [NCOUNT_W-1:0] count);
     logic [4:0] outputs;
     outputs = 5'd1 << qlog;
-    unique case ({compress, compare})
+    unique case ({
+      compress, compare
+    })
       2'b00:   slot_width = SIZE_W'(count);
       2'b01:   slot_width = SIZE_W'(count) + SIZE_W'({count, 1'b0});
       2'b10:   slot_width = (5'(channels) > outputs) ? SIZE_W'(channels) : SIZE_W'(outputs);
@@ -367,8 +369,9 @@ module sw_slot_sched #(
       for (int n = 0; n < NODES; n++) begin
         slot_used[n] <= vmap[n].enable && (vmap[n].compress || (vmap[n].count != '0));
         slot_start[n] <= vmap[n].offset;
-        slot_size[n] <= slot_width(vmap[n].compress, vmap[n].compare, vmap[n].channels,
-                                   vmap[n].qlog, vmap[n].count);
+        slot_size[n] <= slot_width(
+            vmap[n].compress, vmap[n].compare, vmap[n].channels, vmap[n].qlog, vmap[n].count
+        );
         slot_end[n] <= SLOT_W'(slot_start[n]) + SLOT_W'(slot_size[n]);
         slot_channels_bad[n] <= vmap[n].compress &&
             ((vmap[n].channels == '0) || (32'(vmap[n].channels) > CH_MAX));
@@ -589,10 +592,13 @@ module sw_slot_sched #(
              ((32'd1 << reg_map[b][n].qlog) > CH_MAX) ||
              ((32'd1 << reg_map[b][n].qlog) > 32'(reg_map[b][n].count))))
           valid_compress_broken[b] = 1'b1;
-        if (reg_map[b][n].enable &&
-            (SLOT_W'(reg_map[b][n].offset) + SLOT_W'(slot_width(
-                 reg_map[b][n].compress, reg_map[b][n].compare, reg_map[b][n].channels,
-                 reg_map[b][n].qlog, reg_map[b][n].count)) > SLOT_W'(reg_p[b])))
+        if (reg_map[b][n].enable && (SLOT_W'(reg_map[b][n].offset) + SLOT_W'(slot_width(
+                reg_map[b][n].compress,
+                reg_map[b][n].compare,
+                reg_map[b][n].channels,
+                reg_map[b][n].qlog,
+                reg_map[b][n].count
+            )) > SLOT_W'(reg_p[b])))
           valid_slot_outside[b] = 1'b1;
       end
     end

@@ -62,8 +62,8 @@ typedef struct packed {
   logic [sw_pkg::SW_COUNT_W-1:0]        limit;
 } bank_t;
 
-// Mode: compare and compress select stream, compare, compressed stream or
-// compressed compare. channels and qlog are used only with compress set.
+// The compare and compress bits select one of the four modes. The channels
+// and qlog fields apply only with compress set.
 typedef struct packed {
   logic                enable;
   logic                compare;

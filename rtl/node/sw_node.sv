@@ -341,8 +341,8 @@ module sw_node #(
   assign s1_channels = map_channels[s1_bank];
   assign s1_channel_mask = map_channel_mask[s1_bank];
 
-  // The ring advances at every shift of a compressed-mode frame and at no
-  // other time, so other banks, capture windows and skipped packets leave it.
+  // The ring steps only at a shift in a compressed mode. Capture windows,
+  // skipped packets and frames that the node does not shift leave it as is.
   logic                ring_advance;
   logic [  CHAINS-1:0] ring_stimulus;
   logic [3*CH_MAX-1:0] output_bits;
@@ -721,8 +721,8 @@ module sw_node #(
   a_reply_inside_owned :
   assert property (@(posedge clk) disable iff (!rst_n) (reply.data & ~reply.own) == '0);
 
-  // Once a chain that is not taken out by its X-mask has shifted out an
-  // unknown value, the window may return it, so the check stops there.
+  // The reply check stops at the first unknown scan_out of a chain that its
+  // X-mask does not take out, because the window may return that value.
   logic [CHAINS-1:0] unknown_scan_out;
   logic              unmasked_unknown;
 

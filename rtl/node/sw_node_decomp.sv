@@ -51,8 +51,8 @@ module sw_node_decomp #(
   // Phase shifter
   // --------------------------------------------------------------------------
 
-  // The two terms are summed last, so that the slot assembly reaches the
-  // chains through the few channel bits of a row and one more XOR.
+  // The two terms are summed last. Only the channel bits of a row and that
+  // final XOR then lie between the slot assembly and the chain inputs.
   logic [CHAINS-1:0] ring_term;
   logic [CHAINS-1:0] channel_term;
 

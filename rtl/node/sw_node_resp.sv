@@ -114,9 +114,9 @@ module sw_node_resp #(
   // Compressed slot image
   // --------------------------------------------------------------------------
 
-  // A compressed node stores its returned slot bits in the response field,
-  // placed as in stream mode, which the field holds because m + 2q is at most
-  // 3 x CH_MAX. Its fail field stays zero.
+  // A compressed node stores its returned slot bits in the response field at
+  // their stream-mode places and leaves the fail field zero. The field holds
+  // them because m + 2q is at most 3 x CH_MAX.
   logic [2*CH_MAX-1:0] out_pairs;
   logic [  CHAINS-1:0] compressed_image;
   logic [  CHAINS-1:0] write_resp;

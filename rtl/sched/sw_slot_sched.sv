@@ -169,8 +169,8 @@ module sw_slot_sched #(
     end
   end
 
-  // Chains above CHAINS read as zero, which leaves XMASK_HI empty in the
-  // small build
+  // Chains from CHAINS up read as zero, which leaves XMASK_HI empty in the
+  // small build.
   always_comb begin
     xmask_cur = '0;
     for (int n = 0; n < NODES; n++) begin
@@ -278,8 +278,8 @@ module sw_slot_sched #(
     end
   end
 
-  // The X-masks take the write data by byte enable instead of through the
-  // read mux, which keeps their wide fan-out off the address decode path
+  // The X-masks take the write data by byte strobe rather than through the
+  // read mux, to keep their wide fan-out off the address decode path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_xmask <= '0;
@@ -350,13 +350,12 @@ module sw_slot_sched #(
     endcase
   endfunction
 
-  // Slots and compression rules of every node, for the tests of one node per
-  // cycle. They are registered to keep the adders off those tests, and the
-  // slot end takes a second stage to keep the mode mux apart from its adder.
-  // A bank is never written while it is validated, and the node pass starts
-  // LEN_WAIT cycles after vbank is set, so the registers are current when
-  // they are read. A compressed slot is never empty, whatever the chain
-  // count.
+  // Slots and compression rules of every node are registered to keep the
+  // adders off the checks of one node per cycle, and the slot end takes a
+  // second stage to keep the mode mux apart from its adder. They are current
+  // when read, because a bank is never written while it is validated and the
+  // node pass starts LEN_WAIT cycles after vbank is set. A compressed slot is
+  // never empty, even with a chain count of zero.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_used         <= '0;

@@ -417,9 +417,9 @@ a mode, a chain count, a slot offset, the channel count m, the output count
 q and an X-mask of C_MAX bits. The chain lengths are not banked. They are
 node registers (section 13.4).
 
-A map entry with COMPRESS clear ignores M, Q and the X-mask, so a map written
-without the compression fields validates and behaves as in the uncompressed
-modes alone.
+A map entry with COMPRESS clear ignores M, Q and the X-mask. A map written
+without the compression fields therefore validates and behaves as a stream or
+compare entry.
 
 5.2 Commit and validation
 -------------------------
@@ -433,7 +433,7 @@ ascending node index, all rules of one node before the next node, and
 ERR_NODE holds the failing node's index. Rules 7 and 8 are checked only for
 nodes with COMPRESS set, and they come before rule 4, so the error codes
 are not in check order. Rules 4 to 6 use the slot width S of the node's
-mode (section 4.4).
+mode (section 4.4). The table gives the rules in check order.
 
 .. list-table::
    :header-rows: 1
@@ -447,9 +447,9 @@ mode (section 4.4).
    * - 3
      - The chain count is between 1 and C_MAX
    * - 7
-     - M is between 1 and CH_MAX
+     - The channel count m is between 1 and CH_MAX
    * - 8
-     - q is at most CH_MAX and at most the chain count n
+     - The output count q is at most CH_MAX and at most the chain count n
    * - 4
      - The slot lies inside the packet (OFFSET + S <= P)
    * - 5
@@ -462,9 +462,6 @@ A bank with no enabled node is valid when rules 1 and 2 hold.
 5.3 Banks in use
 ----------------
 
-The X-mask registers are bank registers like the map entries, so a node can
-join through one bank with a new X-mask while the other bank is in use.
-
 A bank is in use from the acceptance of a header that names it until the
 egress has sent that frame's CRC (for a frame the egress does not send, until
 its verdict), and while a pattern that uses it is open (section 7). A write to
@@ -473,6 +470,10 @@ PSLVERR and has no effect. When a write would take effect in the cycle that a
 header naming the bank is accepted, the write is refused. A write to a
 CHAIN_LEN register is refused while either bank is in use, and an accepted
 CHAIN_LEN write clears the VALID bit of both banks.
+
+The X-mask registers are bank registers like the map entries. A node can
+therefore join through one bank with a new X-mask while the other bank is in
+use.
 
 6 Frame Delineation
 ===================
@@ -1263,7 +1264,7 @@ The global registers are listed below. Counters are 32 bits and wrap.
 ----------------------------
 
 Bank b has its registers at 0x01000 + 0x400 x b. BANK_CTRL and BANK_STATUS
-are shared by both banks.
+are shared by both banks. The table lists the registers.
 
 .. list-table::
    :header-rows: 1
@@ -1296,8 +1297,8 @@ are shared by both banks.
    * - 0x204 + 0x400b + 8n
      - XMASK_HI
      - RW
-     - X-mask of chains 63 to 32 of node n (small build: no bits are
-       stored and reads give zero, but a write follows the bank rules)
+     - X-mask of chains 63 to 32 of node n. The small build stores no bits
+       and reads zero, but a write follows the bank rules.
    * - 0x800
      - BANK_CTRL
      - WO
@@ -1313,7 +1314,8 @@ All bank registers reset to zero.
 13.4 Node registers
 -------------------
 
-Node n has its registers at 0x10000 + 0x1000 x n.
+Node n has its registers at 0x10000 + 0x1000 x n. The table lists the
+registers.
 
 .. list-table::
    :header-rows: 1

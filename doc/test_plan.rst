@@ -47,7 +47,14 @@ for each build unless the table says otherwise.
    * - ``node``
      - ``tb_node``
      - ``sw_node``, ``sw_node_capture``, ``sw_node_cmp``, ``sw_node_regs``,
-       ``sw_node_resp``
+       ``sw_node_resp``, ``sw_node_decomp``, ``sw_node_compact``
+   * - ``compress``
+     - ``tb_compress``
+     - ``sw_node_decomp``, ``sw_node_compact``
+   * - ``compress_xmask``
+     - ``tb_compress``
+     - The same in four states, with X on the chains that the X-mask takes
+       out
    * - ``egress``
      - ``tb_egress``
      - ``sw_egress``
@@ -1232,10 +1239,11 @@ TCK-paced runs of the large build named in section 7. The second is the
 large-build run of every test that also runs on the small build with the same
 seed. Line and branch points are counted per source line and cover points per
 name, so such a run adds a point only where the large build reaches a line
-that the small build's runs miss. The large model runs the
-tests that the small build lacks (``efficiency`` and
-``record_queue_overflow``) and ``resp_record_queue_full``, whose small-build
-run is a known failure and writes no coverage data. A test added to both
+that the small build's runs miss. The large model runs the tests that the
+small build lacks (``efficiency`` and ``record_queue_overflow``),
+``compress_modes``, which alone reaches ``c_compress_q8`` because q = 8
+needs the large build's CH_MAX, and ``resp_record_queue_full``, whose
+small-build run is a known failure and writes no coverage data. A test added to both
 builds runs in both models until its large-build run is listed. The report
 fails when a large-build run is left out for a small-build run that is not
 listed, is itself left out or is a known failure.
@@ -1245,8 +1253,11 @@ The third is every unit testbench run. In a full ``make coverage`` of commit
 97.0% of lines and 96.9% of branches, all runs together 98.9% and 98.7%, and
 every cover point of section 3 lies in the top-level cover module. The unit
 benches therefore add no cover point and are not needed for the goals, and
-their 25 Verilator models, an estimated 1,700 s of CPU time, are not built. They
-still run in ``make test``.
+their Verilator models (25 at that commit, an estimated 1,700 s of CPU time)
+are not built. They still run in ``make test``. The four unit runs of scan
+compression came later and were not measured in this way. The two
+four-state runs ``compress_xmask`` could not pass there in any case, because
+their X check cannot hold in a two-state model.
 
 The 90% goals and the cover points are checked on the runs that remain, as
 described below.
@@ -1257,7 +1268,7 @@ the 48 nodes and eight BIST groups into one class and unrolls their loops,
 and that C++ compiled far too slowly at the default ``-Os`` to fit the
 coverage run. The large model is therefore verilated with
 ``--unroll-count 1``, which keeps loops as loops, and its C++ is compiled at
-``-O0``. It runs only three tests, so its build outweighs their runs. Built
+``-O0``. It runs only four tests, so its build outweighs their runs. Built
 with ``-O1`` for the evaluation code it took 1,374 s of CPU time to build and
 ``efficiency`` 36 s to run, and with ``-O0`` 606 s and 95 s, with the same
 coverage data from ``efficiency`` byte for byte (one build of each by the
@@ -1337,8 +1348,9 @@ exclusion cannot drift onto other code. The table gives the exclusions.
 
 The figures below come from ``make coverage`` in one run of ``.ci/run`` on
 the release (commit 903f7b7), in which every run passed or was a listed
-known failure, and the runs of ``dv/coverage/not_run`` were left out. The
-table gives the merged line and branch coverage per folder of ``rtl/`` after
+known failure, and the runs of ``dv/coverage/not_run`` were left out. They
+predate scan compression, so they include neither its RTL nor its ten cover
+points. The table gives the merged line and branch coverage per folder of ``rtl/`` after
 the exclusions.
 
 .. list-table::
@@ -1437,8 +1449,9 @@ to the small build's runs.
 5.2 Cover Points
 ----------------
 
-All 50 cover points were hit in that run, and ``dv/coverage/known_unhit``
-lists none. ``c_prov_fail_held`` is reached by the ``held_*`` tests on both
+All 50 cover points of the release were hit in that run, and
+``dv/coverage/known_unhit`` then listed none. It now lists
+``c_compress_masked_x`` (section 3). ``c_prov_fail_held`` is reached by the ``held_*`` tests on both
 builds. The table gives the tests that reach the seven points that no
 test reached before this release on the small build, with their hits in
 single small-build runs.

@@ -1,6 +1,6 @@
-=====================
+======================
 Soapwort-PSN Synthesis
-=====================
+======================
 
 1 Flow
 ======
@@ -332,9 +332,9 @@ in ``sw_node_cmp``.
 The next table gives the units that compression changed in the whole
 builds, release 1.0 against the compression commit 4626b98, from ``make
 synth-large`` and ``make synth-small``. The 48 nodes of the large build grew
-by 4.6 %, inside the budget of 10 %. The slot scheduler more than doubled,
-because it holds the X-masks of both banks (6,144 flops in the large build)
-and a slot width per mode.
+by 4.6 %, inside the budget of 10 %. The slot scheduler more than doubled in
+the large build, because it holds the X-masks of both banks (6,144 flops
+there) and a slot width per mode.
 
 .. list-table::
    :header-rows: 1

@@ -38,13 +38,12 @@ and keep the repair image in fuses.
 - Responses unloaded in the command stream behind their shifts, so every node
   keeps a window of four packets and the lag after a capture window is held
   once, in the egress output queue.
-- Scan compression in every node: a 32-bit ring generator with a phase
-  shifter feeds the chains from up to CH_MAX input channels (8 in the large
-  build, 4 in the small build), and an X-masked XOR compactor returns 1, 2,
-  4 or 8 outputs. Compressed stream and compressed compare modes sit beside
-  stream and compare in the same bank, with the same latencies, and the
-  X-mask is banked so that a node can join with a new mask while the other
-  bank is in use.
+- Scan compression in every node. A 32-bit ring generator and phase shifter
+  feed the chains from up to CH_MAX input channels, and an X-masked XOR
+  compactor returns 1, 2, 4 or 8 outputs, at most CH_MAX. Nodes in the
+  compressed stream and compressed compare modes share a bank with stream
+  and compare nodes at the same latencies. The X-mask is a bank register, so
+  a node can join with a new mask while the other bank is in use.
 - Per-chain and per-output saturating fail counts and a 32-entry fail log per
   node whose entries say whether they hold chain or output fails, committed
   only for frames that passed their CRC.
@@ -72,13 +71,13 @@ and keep the repair image in fuses.
 
 ## Builds
 
-| Parameter             | Large build | Small build |
-|-----------------------|-------------|-------------|
-| Packet bus width      | 32          | 8           |
-| Scan nodes            | 48          | 6           |
-| Chains per node       | 64          | 32          |
-| Channels per compressed node, CH_MAX | 8 | 4      |
-| Widest packet (bits)  | 4,096       | 1,024       |
+| Parameter                            | Large build | Small build |
+|--------------------------------------|-------------|-------------|
+| Packet bus width                     | 32          | 8           |
+| Scan nodes                           | 48          | 6           |
+| Chains per node                      | 64          | 32          |
+| Channels per compressed node, CH_MAX | 8           | 4           |
+| Widest packet (bits)                 | 4,096       | 1,024       |
 
 The file lists `rtl/sw_psn_large.f` and `rtl/sw_psn_small.f` select the
 build. The top module is `sw_psn`.
@@ -474,11 +473,12 @@ check, or a weakness found by a probe or by reasoning.
     only. The slot assembly is the same in every mode, and the compressed
     slot bits are checked against the reference model in the top-level
     `compress_*` tests, but not proved.
-43. The mode proof `node_modes` is bounded: depth 200 with four chains and
-    CH_MAX of 1, depth 150 with eight chains and CH_MAX of 2, P of 8 to 16
-    and L of 1 to 3. It leaves out chain lengths, the configuration bus,
-    unload-only commands, skipped packets and the command tree, and it
-    covers the cycles of `shift` and `capture_req` only.
+43. The mode proof `node_modes` (`make formal`) is bounded. It reaches
+    depth 200 with four chains and a CH_MAX of 1 and depth 150 with eight
+    chains and a CH_MAX of 2, with P of 8 to 16 and L of 1 to 3. It leaves
+    out chain lengths, the configuration bus, unload-only commands, skipped
+    packets and the command tree, and it covers the cycles of `shift` and
+    `capture_req` only.
 44. The cover point `c_compress_masked_x` (a masked chain with an unknown
     `scan_out` in a compressed shift) cannot be hit in the coverage models,
     which hold two states (`dv/coverage/known_unhit`).
@@ -495,25 +495,25 @@ check, or a weakness found by a probe or by reasoning.
     reference model both continue the node's shift index, so the ring is not
     cleared there. No test sends compressed frames outside a pattern.
 47. The node assertion `a_no_shift_in_ack` is stricter than section 8.3 for
-    cores that break A_MAX: a core that holds `capture_ack` past T_TO while
-    the next capture command clears the timeout with a shift in flight
-    fires it. The testbench cores keep within A_MAX.
+    cores that break A_MAX. It fires on a core that holds `capture_ack` past
+    T_TO while the next capture command clears the timeout with a shift in
+    flight. The testbench cores keep within A_MAX.
 48. The X-masks of both banks (C_MAX bits per node and bank) are held in the
-    slot scheduler and carried to the nodes, so the scheduler grew from
-    23,298 to 59,003 cells in the large build (`make synth-large`), 6,144 of
-    its flops being X-mask bits.
-49. A compressed node with a chain count of zero has a slot of max(m, q) or
-    m + 2q bits, so a lower node that overlaps it fails rule 5 before that
-    node fails rule 3, where an uncompressed node with no chains has an
-    empty slot.
+    slot scheduler and carried to the nodes. The scheduler grew from 23,298
+    to 59,003 cells in the large build (`make synth-large`), and 6,144 of its
+    flops hold X-mask bits.
+49. A compressed node with a chain count of zero still has a slot of
+    max(m, q) or m + 2q bits. A lower node that overlaps it therefore fails
+    rule 5 before the node itself fails rule 3, where an uncompressed node
+    without chains has an empty slot and overlaps nothing.
 50. The top-level reference model and its pattern builder share one ring
     and compactor implementation, so an error common to both would pass the
     top-level tests. The unit testbenches of the compressor (`compress`)
     and of the node (`node`) have copies of their own.
-51. The older top-level tests leave 32 idle beats after a LAST frame, below
-    the T_W of 40 that section 8.5 asks for where P < 3W/2 or frames are
-    shorter than 256 beats. They pass, but outside the figure that the
-    specification promises. The compression tests leave 40.
+51. The older top-level tests of item 20 leave 32 idle beats after a LAST
+    frame, below the T_W of 40 that section 8.5 asks for where P < 3W/2 or
+    frames are shorter than 256 beats. They pass, but outside the figure
+    that the specification promises. The compression tests leave 40.
 52. Two timing changes made with the compression have no equivalence proof
     against the logic before them: the node's remaining pattern length
     formed for both banks and picked by the command's bank, and the

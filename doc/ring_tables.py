@@ -3,7 +3,7 @@
 # ring_tables.py : ring generator tables for the specification and RTL
 # =============================================================================
 """Writes the decompressor's injection and phase-shifter tables twice: as a
-reStructuredText table that the interface specification includes, and as an
+reStructuredText table that the interface specification includes, and as a
 SystemVerilog include that sw_pkg reads. Both outputs are committed."""
 
 import sys

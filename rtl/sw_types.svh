@@ -6,18 +6,18 @@
 // Derived widths
 // ----------------------------------------------------------------------------
 
-localparam int unsigned W           = SW_CFG.bus_width;
-localparam int unsigned NODES       = SW_CFG.num_nodes;
-localparam int unsigned CHAINS      = SW_CFG.max_chains;
-localparam int unsigned CH_MAX      = SW_CFG.max_channels;
-localparam int unsigned MEMS        = SW_CFG.num_mems;
-localparam int unsigned GROUPS      = SW_CFG.num_groups;
-localparam int unsigned FUSE_WORDS  = SW_CFG.fuse_bits / 64;
+localparam int unsigned W = SW_CFG.bus_width;
+localparam int unsigned NODES = SW_CFG.num_nodes;
+localparam int unsigned CHAINS = SW_CFG.max_chains;
+localparam int unsigned CH_MAX = SW_CFG.max_channels;
+localparam int unsigned MEMS = SW_CFG.num_mems;
+localparam int unsigned GROUPS = SW_CFG.num_groups;
+localparam int unsigned FUSE_WORDS = SW_CFG.fuse_bits / 64;
 localparam int unsigned FUSE_ADDR_W = $clog2(FUSE_WORDS);
-localparam int unsigned PHASE_W     = $clog2(SW_CFG.packet_max);
-localparam int unsigned PLEN_W      = PHASE_W + 1;
-localparam int unsigned CCOUNT_W    = $clog2(CHAINS) + 1;
-localparam int unsigned BEATS_W     = sw_pkg::SW_COUNT_W + PLEN_W;
+localparam int unsigned PHASE_W = $clog2(SW_CFG.packet_max);
+localparam int unsigned PLEN_W = PHASE_W + 1;
+localparam int unsigned CCOUNT_W = $clog2(CHAINS) + 1;
+localparam int unsigned BEATS_W = sw_pkg::SW_COUNT_W + PLEN_W;
 
 // ----------------------------------------------------------------------------
 // Core clock-controller port
@@ -56,10 +56,10 @@ typedef struct packed {
 // ----------------------------------------------------------------------------
 
 typedef struct packed {
-  logic                                 valid;
-  logic [PLEN_W-1:0]                    plen;
-  logic [sw_pkg::SW_PATLEN_W-1:0]       patlen;
-  logic [sw_pkg::SW_COUNT_W-1:0]        limit;
+  logic                           valid;
+  logic [PLEN_W-1:0]              plen;
+  logic [sw_pkg::SW_PATLEN_W-1:0] patlen;
+  logic [sw_pkg::SW_COUNT_W-1:0]  limit;
 } bank_t;
 
 // The compare and compress bits select one of the four modes. The channels
@@ -93,29 +93,29 @@ typedef struct packed {
 } fdesc_t;
 
 typedef struct packed {
-  logic                beat;
-  sw_pkg::sw_kind_e    kind;
-  logic                sof;
-  logic                eof;
-  logic [W-1:0]        data;
-  logic                desc_valid;
-  fdesc_t              desc;
-  logic                vrd_valid;
-  logic                vrd_crc_ok;
-  logic                vrd_cut;
+  logic             beat;
+  sw_pkg::sw_kind_e kind;
+  logic             sof;
+  logic             eof;
+  logic [W-1:0]     data;
+  logic             desc_valid;
+  fdesc_t           desc;
+  logic             vrd_valid;
+  logic             vrd_crc_ok;
+  logic             vrd_cut;
 } fstream_t;
 
 // Beat in the framer delay line
 typedef struct packed {
-  logic                keep;
-  sw_pkg::sw_kind_e    kind;
-  logic                sof;
-  logic                eof;
-  logic                crc_ok;
-  logic                adopt_rec;
-  logic                cut;
-  logic                bank;
-  logic [W-1:0]        data;
+  logic             keep;
+  sw_pkg::sw_kind_e kind;
+  logic             sof;
+  logic             eof;
+  logic             crc_ok;
+  logic             adopt_rec;
+  logic             cut;
+  logic             bank;
+  logic [W-1:0]     data;
 } fentry_t;
 
 // ----------------------------------------------------------------------------
@@ -138,13 +138,9 @@ typedef struct packed {
 } ebeat_t;
 
 // Unload beats in the command issued this cycle, and output queue credit
-typedef struct packed {
-  logic [1:0] count;
-} eunload_t;
+typedef struct packed {logic [1:0] count;} eunload_t;
 
-typedef struct packed {
-  logic credit;
-} ecredit_t;
+typedef struct packed {logic credit;} ecredit_t;
 
 // ----------------------------------------------------------------------------
 // Sequencer command to every node

@@ -57,19 +57,19 @@ module sw_ram_fifo #(
   // Prefetch
   // --------------------------------------------------------------------------
 
-  logic [  WIDTH-1:0] ahead      [AHEAD];
+  logic [  WIDTH-1:0] ahead       [AHEAD];
   logic [AHEAD_W-1:0] ahead_count;
   logic [  AHEAD_W:0] ahead_total;
 
   assign ahead_total = {1'b0, ahead_count} + (AHEAD_W + 1)'(fetching);
-  assign ram_read    = (stored != '0) && (ahead_total < (AHEAD_W + 1)'(AHEAD));
+  assign ram_read = (stored != '0) && (ahead_total < (AHEAD_W + 1)'(AHEAD));
   assign bypass      = push && (stored == '0) && !fetching &&
       ((AHEAD_W + 1)'(ahead_count) < (AHEAD_W + 1)'(AHEAD) + (AHEAD_W + 1)'(pop));
-  assign ram_write   = push && !bypass;
-  assign pop_data    = ahead[0];
-  assign empty       = (ahead_count == '0);
-  assign count       = stored + COUNT_W'(ahead_total);
-  assign full        = (count >= COUNT_W'(DEPTH));
+  assign ram_write = push && !bypass;
+  assign pop_data = ahead[0];
+  assign empty = (ahead_count == '0);
+  assign count = stored + COUNT_W'(ahead_total);
+  assign full = (count >= COUNT_W'(DEPTH));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -66,10 +66,10 @@ module sw_egress #(
 
   frame_t frame_push;
   frame_t frame_head;
-  logic   [$clog2(CFG.frame_depth + 1)-1:0] frame_count;
-  logic   frame_empty;
-  logic   frame_full;
-  logic   frame_pop;
+  logic [$clog2(CFG.frame_depth + 1)-1:0] frame_count;
+  logic frame_empty;
+  logic frame_full;
+  logic frame_pop;
 
   always_comb begin
     frame_push       = '0;
@@ -113,11 +113,11 @@ module sw_egress #(
   // --------------------------------------------------------------------------
 
   logic  [REPLY_LAT:1][1:0] count_delay;
-  logic  [          1:0]    take;
+  logic  [        1:0]      take;
   beat_t                    ingress_first;
   beat_t                    ingress_second;
-  beat_t [          1:0]    finished;
-  logic  [          1:0]    finished_count;
+  beat_t [        1:0]      finished;
+  logic  [        1:0]      finished_count;
 
   // The count leaves with the command and meets its reply REPLY_LAT later
   always_ff @(posedge clk or negedge rst_n) begin
@@ -154,11 +154,11 @@ module sw_egress #(
       finished_count <= '0;
       finished       <= '0;
     end else begin
-      finished_count         <= take;
-      finished[0].last       <= ingress_first.last;
+      finished_count <= take;
+      finished[0].last <= ingress_first.last;
       finished[0].data       <= (reply.data[W-1:0] & reply.own[W-1:0]) |
           (ingress_first.data & ~reply.own[W-1:0]);
-      finished[1].last       <= ingress_second.last;
+      finished[1].last <= ingress_second.last;
       finished[1].data       <= (reply.data[2*W-1:W] & reply.own[2*W-1:W]) |
           (ingress_second.data & ~reply.own[2*W-1:W]);
     end
@@ -168,18 +168,18 @@ module sw_egress #(
   // Output queue, even and odd banks
   // --------------------------------------------------------------------------
 
-  logic           out_wr_bank;
-  logic           out_rd_bank;
-  logic     [1:0] out_push;
-  beat_t    [1:0] out_push_data;
-  logic     [1:0] out_pop;
-  logic     [1:0] out_full;
-  logic     [1:0] out_empty;
-  beat_t    [1:0] out_head;
-  logic     [1:0][$clog2(OUT_DEPTH + 1)-1:0] out_count;
-  beat_t          out_next;
-  logic           out_ready;
-  logic           payload_send;
+  logic                                   out_wr_bank;
+  logic                                   out_rd_bank;
+  logic  [1:0]                            out_push;
+  beat_t [1:0]                            out_push_data;
+  logic  [1:0]                            out_pop;
+  logic  [1:0]                            out_full;
+  logic  [1:0]                            out_empty;
+  beat_t [1:0]                            out_head;
+  logic  [1:0][$clog2(OUT_DEPTH + 1)-1:0] out_count;
+  beat_t                                  out_next;
+  logic                                   out_ready;
+  logic                                   payload_send;
 
   always_comb begin
     out_push = '0;
@@ -235,13 +235,13 @@ module sw_egress #(
   // Record queue
   // --------------------------------------------------------------------------
 
-  sw_record_t oldest_record;
+  sw_record_t                                    oldest_record;
   logic       [$clog2(CFG.record_depth + 1)-1:0] record_count;
-  logic       record_full;
-  logic       record_empty;
-  logic       record_push;
-  logic       record_pop;
-  logic       rec_ovf_pulse;
+  logic                                          record_full;
+  logic                                          record_empty;
+  logic                                          record_push;
+  logic                                          record_pop;
+  logic                                          rec_ovf_pulse;
 
   // A record that meets a full queue is kept when a header takes one
   assign record_push = rec_valid && (!record_full || record_pop);
@@ -277,15 +277,15 @@ module sw_egress #(
 
   send_state_e               state;
   logic                      active;
-  logic       [ FIELD_W-1:0] field_beat;
+  logic        [FIELD_W-1:0] field_beat;
   logic                      field_last;
-  logic       [        31:0] field_shift;
+  logic        [       31:0] field_shift;
   frame_t                    frame;
   sw_status_t                status;
-  logic       [        31:0] crc;
-  logic       [        31:0] crc_next;
+  logic        [       31:0] crc;
+  logic        [       31:0] crc_next;
   logic                      send;
-  logic       [       W-1:0] send_data;
+  logic        [      W-1:0] send_data;
   logic                      frame_start;
   logic                      frame_end;
 
@@ -461,8 +461,9 @@ module sw_egress #(
   a_frame_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) in.beat && in.sof |-> !frame_full);
   a_replay_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      replay_push |-> replay_count < ($clog2(REPLAY_DEPTH + 1))'(REPLAY_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) replay_push |-> replay_count < ($clog2(
+      REPLAY_DEPTH + 1
+  ))'(REPLAY_DEPTH));
   a_replay_ready_first :
   assert property (@(posedge clk) disable iff (!rst_n) take != 2'd0 |-> replay_valid[0]);
   a_replay_ready_second :
@@ -484,11 +485,13 @@ module sw_egress #(
   assert property (@(posedge clk) disable iff (!rst_n)
       out_count[0] - out_count[1] <= 1 || out_count[1] - out_count[0] <= 1);
   a_frames_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      frame_count <= ($clog2(CFG.frame_depth + 1))'(CFG.frame_depth));
+  assert property (@(posedge clk) disable iff (!rst_n) frame_count <= ($clog2(
+      CFG.frame_depth + 1
+  ))'(CFG.frame_depth));
   a_records_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      record_count <= ($clog2(CFG.record_depth + 1))'(CFG.record_depth));
+  assert property (@(posedge clk) disable iff (!rst_n) record_count <= ($clog2(
+      CFG.record_depth + 1
+  ))'(CFG.record_depth));
   a_record_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) record_pop |-> !record_empty);
   a_record_order :

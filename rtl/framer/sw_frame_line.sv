@@ -12,20 +12,20 @@ module sw_frame_line #(
     localparam int unsigned WINDOW_BEATS = 2 * WORD_BEATS,
     localparam int unsigned FRESH_W = $clog2(WINDOW_BEATS)
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           push,
-    input  fentry_t                        push_entry,
-    input  logic             [FRESH_W-1:0] pending,
-    input  logic                           deliver,
-    input  fdesc_t                         deliver_desc,
-    input  logic                           record,
-    input  fdesc_t                         record_desc,
-    output fstream_t                       out,
-    output logic                           out_bank,
-    output logic                           adopt_pending,
-    output logic                           adopt_bank,
-    output logic                           settled
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   push,
+    input  fentry_t                push_entry,
+    input  logic     [FRESH_W-1:0] pending,
+    input  logic                   deliver,
+    input  fdesc_t                 deliver_desc,
+    input  logic                   record,
+    input  fdesc_t                 record_desc,
+    output fstream_t               out,
+    output logic                   out_bank,
+    output logic                   adopt_pending,
+    output logic                   adopt_bank,
+    output logic                   settled
 );
 
   import sw_pkg::*;
@@ -94,14 +94,14 @@ module sw_frame_line #(
   logic     record_after_d;
 
   assign occupancy = wr_q - rd_q;
-  assign head      = line_q[rd_q[PTR_W-1:0]];
-  assign behind    = line_q[rd_q[PTR_W-1:0]+PTR_W'(1'b1)];
+  assign head = line_q[rd_q[PTR_W-1:0]];
+  assign behind = line_q[rd_q[PTR_W-1:0]+PTR_W'(1'b1)];
 
   // A gap at the head leaves together with the entry behind it, so that the
   // stalls below drain while the framer hunts or adopts
   assign skip      = !head.keep && !head.adopt_rec && !head.cut &&
                      (occupancy > (PTR_W + 1)'(pending) + (PTR_W + 1)'(1'b1));
-  assign sel       = skip ? behind : head;
+  assign sel = skip ? behind : head;
 
   // An adopted or CUT record waits one cycle when a verdict is already due.
   // The record of a held frame rides on the failed provisional frame's last
@@ -235,8 +235,7 @@ module sw_frame_line #(
   a_line_room :
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= (PTR_W + 1)'(DEPTH - 1));
   a_line_gated :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    occupancy <= (PTR_W + 1)'(WINDOW_BEATS + 2));
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= (PTR_W + 1)'(WINDOW_BEATS + 2));
   a_pending_in_line :
   assert property (@(posedge clk) disable iff (!rst_n) (PTR_W + 1)'(pending) <= occupancy);
   a_desc_free :

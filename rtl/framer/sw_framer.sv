@@ -49,15 +49,15 @@ module sw_framer #(
     F_ADOPT  = 2'd3
   } fstate_e;
 
-  fstate_e        fstate_q;
-  fstate_e        fstate_d;
-  logic           prim_q;
-  logic           ref_valid_q;
-  logic    [ 7:0] ref_seq_q;
-  logic           pattern_open_q;
-  logic           pattern_bank_q;
-  logic           hunt_expired_q;
-  logic    [23:0] hunt_count_q;
+  fstate_e                 fstate_q;
+  fstate_e                 fstate_d;
+  logic                    prim_q;
+  logic                    ref_valid_q;
+  logic       [       7:0] ref_seq_q;
+  logic                    pattern_open_q;
+  logic                    pattern_bank_q;
+  logic                    hunt_expired_q;
+  logic       [      23:0] hunt_count_q;
 
   // --------------------------------------------------------------------------
   // Sync window and candidate pipeline
@@ -110,28 +110,28 @@ module sw_framer #(
   // Trackers
   // --------------------------------------------------------------------------
 
-  logic            waived;
-  logic            window_ok;
-  logic     [ 1:0] cmd_idle;
-  logic     [ 1:0] cmd_shadow;
-  logic     [ 1:0] cmd_boundary;
-  logic     [ 1:0] cmd_hunt;
-  logic     [ 1:0] trk_idle;
-  logic     [ 1:0] trk_in_frame;
-  logic     [ 1:0] trk_accept;
-  logic     [ 1:0] trk_accept_hunt;
-  fdesc_t   [ 1:0] trk_accept_desc;
-  logic     [ 1:0] trk_boundary_fail;
-  logic     [ 1:0] trk_header_reject;
-  fdesc_t   [ 1:0] trk_frame_desc;
-  logic     [ 1:0] trk_body_beat;
-  sw_kind_e        trk_body_kind     [2];
-  logic     [ 1:0] trk_frame_end;
-  logic     [ 1:0] trk_crc_ok;
-  logic     [ 1:0][BODY_W-1:0] trk_remain;
-  fdesc_t   [ 1:0] trk_record;
-  logic     [ 1:0] trk_record_gap;
-  logic            fill_busy_q;
+  logic                       waived;
+  logic                       window_ok;
+  logic     [1:0]             cmd_idle;
+  logic     [1:0]             cmd_shadow;
+  logic     [1:0]             cmd_boundary;
+  logic     [1:0]             cmd_hunt;
+  logic     [1:0]             trk_idle;
+  logic     [1:0]             trk_in_frame;
+  logic     [1:0]             trk_accept;
+  logic     [1:0]             trk_accept_hunt;
+  fdesc_t   [1:0]             trk_accept_desc;
+  logic     [1:0]             trk_boundary_fail;
+  logic     [1:0]             trk_header_reject;
+  fdesc_t   [1:0]             trk_frame_desc;
+  logic     [1:0]             trk_body_beat;
+  sw_kind_e                   trk_body_kind     [2];
+  logic     [1:0]             trk_frame_end;
+  logic     [1:0]             trk_crc_ok;
+  logic     [1:0][BODY_W-1:0] trk_remain;
+  fdesc_t   [1:0]             trk_record;
+  logic     [1:0]             trk_record_gap;
+  logic                       fill_busy_q;
 
   // The waiver ends in the cycle that lock returns, one cycle ahead of the
   // register, so that a boundary that fails in that cycle hunts under the
@@ -670,9 +670,9 @@ module sw_framer #(
     end
   end
 
-  assign events       = events_q;
-  assign locked       = (fstate_q == F_LOCKED);
-  assign prov         = (fstate_q == F_PROV);
+  assign events = events_q;
+  assign locked = (fstate_q == F_LOCKED);
+  assign prov = (fstate_q == F_PROV);
   assign hunt_expired = hunt_expired_q;
 
   // --------------------------------------------------------------------------
@@ -681,7 +681,7 @@ module sw_framer #(
 
   assign frame_closed = p_frame_end && ((fstate_q == F_LOCKED) ||
                                         ((fstate_q == F_PROV) && p_crc_ok && !cut_frame_q));
-  assign idle         = input_empty && (in_use == '0);
+  assign idle = input_empty && (in_use == '0);
 
   // --------------------------------------------------------------------------
   // Pin beats inside a frame
@@ -703,10 +703,9 @@ module sw_framer #(
 
   // Beats in the pipeline, and those taken after the beat at stage 3, in
   // the order of their arrival: stage 2, stage 1, input register
-  assign pipe_beats  = 3'(pipe_valid[0]) + 3'(pipe_valid[1]) + 3'(pipe_valid[2]) +
-                       3'(pipe_valid[3]);
-  assign behind      = 3'(pipe_valid[0]) + 3'(pipe_valid[1]) + 3'(pipe_valid[2]);
-  assign order_s1    = 3'(pipe_valid[2]) + 3'(pipe_valid[1]);
+  assign pipe_beats = 3'(pipe_valid[0]) + 3'(pipe_valid[1]) + 3'(pipe_valid[2]) + 3'(pipe_valid[3]);
+  assign behind = 3'(pipe_valid[0]) + 3'(pipe_valid[1]) + 3'(pipe_valid[2]);
+  assign order_s1 = 3'(pipe_valid[2]) + 3'(pipe_valid[1]);
   assign order_input = behind;
 
   for (genvar t = 0; t < 2; t++) begin : g_framed
@@ -837,8 +836,9 @@ module sw_framer #(
   a_fill_starts_no_frame :
   assert property (@(posedge clk) disable iff (!rst_n) fill_busy_q |-> !(s3_valid && |trk_accept));
   a_fill_ends_without_pin_state :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $fell(fill_busy_q) |-> pipe_empty && !sync_held && !p_in_frame);
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      fill_busy_q
+  ) |-> pipe_empty && !sync_held && !p_in_frame);
   a_cut_records_due :
   assert property (@(posedge clk) disable iff (!rst_n) chk_cut_due_q <= 2'd1);
   a_cut_record_owed :
@@ -852,7 +852,8 @@ module sw_framer #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) chk_eof_in_line_q <= '0;
-    else chk_eof_in_line_q <= chk_eof_in_line_q +
+    else
+      chk_eof_in_line_q <= chk_eof_in_line_q +
                               4'((s3_valid || cut_record) && push_entry.keep && push_entry.eof) -
                               4'(out.beat && out.eof);
   end

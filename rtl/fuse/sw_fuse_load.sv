@@ -206,8 +206,7 @@ module sw_fuse_load #(
 
   // A blank word or one that is not skippable ends the pass as a miss. It is
   // still buffered, because the second pass may need copy A's word there.
-  task automatic accept_word(input logic [DATA_W-1:0] value, input logic from_b,
-                             input logic blank);
+  task automatic accept_word(input logic [DATA_W-1:0] value, input logic from_b, input logic blank);
     buf_wr_en   <= 1'b1;
     buf_wr_addr <= BUF_ADDR_W'(commit_ptr + word_count);
     buf_wr_data <= value;
@@ -499,23 +498,23 @@ module sw_fuse_load #(
   // --------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic                   read_taken;
-  logic                   read_copy_b;
-  logic [ BUF_ADDR_W-1:0] read_index;
-  logic                   torn_exit;
-  logic [           31:0] reads_issued;
-  logic [           31:0] reads_allowed;
-  logic [ FUSE_WORDS-1:0] read_seen;
-  logic                   position_open;
-  logic [ BUF_ADDR_W-1:0] position_last;
-  logic                   resume_seen;
-  logic [ BUF_ADDR_W-1:0] resume_word;
-  logic                   torn_back;
-  logic [ BUF_ADDR_W-1:0] torn_target;
+  logic                  read_taken;
+  logic                  read_copy_b;
+  logic [BUF_ADDR_W-1:0] read_index;
+  logic                  torn_exit;
+  logic [          31:0] reads_issued;
+  logic [          31:0] reads_allowed;
+  logic [FUSE_WORDS-1:0] read_seen;
+  logic                  position_open;
+  logic [BUF_ADDR_W-1:0] position_last;
+  logic                  resume_seen;
+  logic [BUF_ADDR_W-1:0] resume_word;
+  logic                  torn_back;
+  logic [BUF_ADDR_W-1:0] torn_target;
 
-  assign read_taken  = req_read && req_ready;
+  assign read_taken = req_read && req_ready;
   assign read_copy_b = req_addr[FUSE_ADDR_W-1];
-  assign read_index  = req_addr[BUF_ADDR_W-1:0];
+  assign read_index = req_addr[BUF_ADDR_W-1:0];
   assign torn_exit   = state == L_CHECK && retry && blank_b &&
       (pass_stopped || (crc ^ 32'hFFFF_FFFF) != crc_expected);
 
@@ -543,18 +542,20 @@ module sw_fuse_load #(
 
       // Stop word of the first pass, taken from the read data
       if ((state == L_DATA_PRIMARY || state == L_DATA_OTHER) && word_valid && !word_bad &&
-          !retry && !resume_seen && (word_blank || !skip_word(word_data))) begin
+          !retry && !resume_seen && (word_blank || !skip_word(
+              word_data
+          ))) begin
         resume_seen <= 1'b1;
         resume_word <= read_index;
       end
 
       // Only the stop word may be read once more, in each copy
       if (torn_exit && resume_seen) begin
-        torn_back     <= 1'b1;
-        torn_target   <= resume_word;
-        reads_allowed <= reads_allowed + 2;
-        read_seen[FUSE_ADDR_W'(resume_word)]             <= 1'b0;
-        read_seen[FUSE_ADDR_W'(HALF + 32'(resume_word))] <= 1'b0;
+        torn_back                                      <= 1'b1;
+        torn_target                                    <= resume_word;
+        reads_allowed                                  <= reads_allowed + 2;
+        read_seen[FUSE_ADDR_W'(resume_word)]           <= 1'b0;
+        read_seen[FUSE_ADDR_W'(HALF+32'(resume_word))] <= 1'b0;
       end
 
       if (read_taken) begin

@@ -116,8 +116,8 @@ module sw_fuse_program #(
   // The first free word moves on the edge that clears BUSY, so STATUS never
   // shows a finished run with the old first free word. A run that wrote any
   // data word moves it, even when it failed.
-  assign append_done = state == P_END && (burn_copy_b || burn_header);
-  assign append_next = program_start_word + program_words + 1'b1;
+  assign append_done    = state == P_END && (burn_copy_b || burn_header);
+  assign append_next    = program_start_word + program_words + 1'b1;
 
   // --------------------------------------------------------------------------
   // Word under programming

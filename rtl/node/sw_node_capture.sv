@@ -123,11 +123,13 @@ module sw_node_capture #(
 
 `ifndef SYNTHESIS
   a_capture_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      capture |-> capture_state == CAPTURE_IDLE);
+  assert property (@(posedge clk) disable iff (!rst_n) capture |-> capture_state == CAPTURE_IDLE);
   a_req_held_until_ack :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(req_capture) |-> $past(capture_ack) || timeout);
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      req_capture
+  ) |-> $past(
+      capture_ack
+  ) || timeout);
   a_req_covered_by_busy :
   assert property (@(posedge clk) disable iff (!rst_n) req_capture |-> busy);
 `endif

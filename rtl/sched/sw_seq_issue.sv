@@ -76,14 +76,14 @@ module sw_seq_issue #(
   // Each entry also keeps the PSNs that follow its own inside the window, so
   // that the room check is a set of equality compares. A subtraction of the
   // two PSNs there missed the clock on the path into the beat queue.
-  logic [    HELD-1:0][    HELD-1:0][SW_PSN_W-1:0] held;
-  logic [         1:0]                             done_pop_q;
-  logic [    HELD_W:0]                             held_count;
-  logic [    HELD_W:0]                             held_keep;
-  logic [    HELD-1:0][SW_PSN_W-1:0]               held_reach;
-  logic [    HELD-1:0]                             in_reach;
-  logic                                            window_room;
-  logic                                            held_push;
+  logic [HELD-1:0][    HELD-1:0][SW_PSN_W-1:0] held;
+  logic [     1:0]                             done_pop_q;
+  logic [HELD_W:0]                             held_count;
+  logic [HELD_W:0]                             held_keep;
+  logic [HELD-1:0][SW_PSN_W-1:0]               held_reach;
+  logic [HELD-1:0]                             in_reach;
+  logic                                        window_room;
+  logic                                        held_push;
 
   always_comb begin
     for (int d = 0; d < HELD; d++) begin
@@ -254,8 +254,8 @@ module sw_seq_issue #(
       rec_valid       <= 1'b0;
       rec             <= '0;
     end else begin
-      rec_q[0]         <= '0;
-      rec_q[0].valid   <= send_ctrl && ctrl_head.record;
+      rec_q[0]            <= '0;
+      rec_q[0].valid      <= send_ctrl && ctrl_head.record;
       rec_q[0].capture    <= ctrl_head.capture;
       rec_q[0].false_sync <= ctrl_head.false_sync;
       rec_q[0].rec        <= ctrl_head.rec;
@@ -345,7 +345,8 @@ module sw_seq_issue #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rec_false_sync <= 1'b0;
     else if (held_valid && outcome_now) rec_false_sync <= 1'b0;
-    else if (rec_done.valid && (!rec_done.capture || outcome_now)) rec_false_sync <= rec_done.false_sync;
+    else if (rec_done.valid && (!rec_done.capture || outcome_now))
+      rec_false_sync <= rec_done.false_sync;
   end
 
   assign rec_stray = (rec.cut && !rec.crc_error) || rec_false_sync;

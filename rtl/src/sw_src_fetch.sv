@@ -90,41 +90,41 @@ module sw_src_fetch #(
     FETCH_CHECK
   } fetch_state_e;
 
-  fetch_state_e                  fetch_state;
-  logic                          stopping;
-  logic         [   COUNT_W-1:0] frames_fetched;
-  logic         [   WADDR_W-1:0] fetch_addr;
-  logic         [   WADDR_W-1:0] body_addr;
-  logic         [   WADDR_W-1:0] next_frame_addr;
-  logic         [   RETRY_W-1:0] retries;
-  logic         [   INDEX_W-1:0] word_index;
-  logic                          sync_ok;
-  logic                          header_ok;
-  logic                          resp_bad;
-  logic                          check_bad;
-  logic                          too_long;
-  logic         [          31:0] crc;
-  logic                          want_frame;
-  logic                          attempt_start;
-  logic                          head_decide;
-  logic                          frame_fits;
-  logic                          frame_failed;
-  logic                          give_up;
+  fetch_state_e                                 fetch_state;
+  logic                                         stopping;
+  logic         [   COUNT_W-1:0]                frames_fetched;
+  logic         [   WADDR_W-1:0]                fetch_addr;
+  logic         [   WADDR_W-1:0]                body_addr;
+  logic         [   WADDR_W-1:0]                next_frame_addr;
+  logic         [   RETRY_W-1:0]                retries;
+  logic         [   INDEX_W-1:0]                word_index;
+  logic                                         sync_ok;
+  logic                                         header_ok;
+  logic                                         resp_bad;
+  logic                                         check_bad;
+  logic                                         too_long;
+  logic         [          31:0]                crc;
+  logic                                         want_frame;
+  logic                                         attempt_start;
+  logic                                         head_decide;
+  logic                                         frame_fits;
+  logic                                         frame_failed;
+  logic                                         give_up;
 
   // --------------------------------------------------------------------------
   // Frame length pipeline
   // --------------------------------------------------------------------------
 
-  logic         [           3:0] len_step;
-  logic         [SW_COUNT_W-1:0] hdr_count;
-  logic         [    PLEN_W-1:0] hdr_plen;
-  logic                          hdr_bank_ok;
+  logic         [           3:0]                len_step;
+  logic         [SW_COUNT_W-1:0]                hdr_count;
+  logic         [    PLEN_W-1:0]                hdr_plen;
+  logic                                         hdr_bank_ok;
   logic         [           1:0][PRODUCT_W-1:0] partial;
-  logic         [           1:0] tail_top;
-  logic                          body_needed;
-  logic         [     SEG_W-1:0] body_words;
-  logic                          len_known;
-  logic                          header_beat;
+  logic         [           1:0]                tail_top;
+  logic                                         body_needed;
+  logic         [     SEG_W-1:0]                body_words;
+  logic                                         len_known;
+  logic                                         header_beat;
 
   assign header_beat = beat_valid && (word_index == INDEX_W'(1)) && (fetch_state == FETCH_HEAD);
 
@@ -164,7 +164,7 @@ module sw_src_fetch #(
       // compares on frame_words off the read engine's load path.
       if (len_step[2]) begin
         frame_words <= (frame_beats + FWORDS_W'(BPW - 1)) >> BPW_SHIFT;
-        frame_fits  <= hdr_bank_ok && (frame_beats <= FBEATS_W'(BANK_WORDS * BPW));
+        frame_fits <= hdr_bank_ok && (frame_beats <= FBEATS_W'(BANK_WORDS * BPW));
         body_needed <= (frame_beats > FBEATS_W'(HEAD_WORDS * BPW));
         body_words  <= SEG_W'((frame_beats + FBEATS_W'(BPW - 1) - FBEATS_W'(HEAD_WORDS * BPW)) >>
                               BPW_SHIFT);

@@ -125,16 +125,16 @@ module sw_src_out #(
 
   // The reader runs one frame ahead of the output, so the words of the next
   // frame follow those of the current one through the stage without a gap.
-  logic                 read_busy;
-  logic [          1:0] read_done;
-  logic [          1:0] read_started;
-  logic                 read_last;
-  logic                 read_next;
-  logic                 pending_bank;
-  logic                 next_bank;
-  logic                 discard;
-  logic [FWORDS_W-1:0] words_left;
-  logic [FBEATS_W-1:0] beats_left;
+  logic                     read_busy;
+  logic [              1:0] read_done;
+  logic [              1:0] read_started;
+  logic                     read_last;
+  logic                     read_next;
+  logic                     pending_bank;
+  logic                     next_bank;
+  logic                     discard;
+  logic [     FWORDS_W-1:0] words_left;
+  logic [     FBEATS_W-1:0] beats_left;
 
   assign read_started = read_done | ({1'b0, read_busy} << read_bank);
   assign read_next = read_busy ? !read_bank : read_bank;

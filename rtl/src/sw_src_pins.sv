@@ -33,9 +33,9 @@ module sw_src_pins #(
   // comes from framer registers and keeps the idle decode off this path.
   // Once the pins are given up the run no longer waits for them, so the
   // count stays at zero and the pulse comes once per run.
-  assign waiting     = busy && frame_ready && !active && !pins_off && (pin_beat || pins_held);
+  assign waiting = busy && frame_ready && !active && !pins_off && (pin_beat || pins_held);
   assign framed_beat = pin_beat && pins_framed;
-  assign limit       = (pin_timeout < LIMIT_MIN) ? LIMIT_MIN : pin_timeout;
+  assign limit = (pin_timeout < LIMIT_MIN) ? LIMIT_MIN : pin_timeout;
 
   // The cycle that would make the count reach the limit is the cut cycle.
   // A beat found inside a frame after the fact restarted the count at most
@@ -87,8 +87,11 @@ module sw_src_pins #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pins_off && (pins_held || !(run_over || run_end)) |=> pins_off);
   a_off_released :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(pins_off) |-> $past(!pins_held && (run_over || run_end)));
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      pins_off
+  ) |-> $past(
+      !pins_held && (run_over || run_end)
+  ));
   a_off_after_cut :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(pins_off) |-> $past(pins_cut));
   a_one_cut_per_run :

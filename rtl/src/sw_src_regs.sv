@@ -11,29 +11,29 @@ module sw_src_regs #(
     localparam int unsigned TIMEOUT_W = 16,
     localparam int unsigned WADDR_W = sw_pkg::SW_AXI_ADDR_W - 2
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  cfg_req_t               cfg_req,
-    output cfg_rsp_t               cfg_rsp,
-    output logic                   start,
-    output logic                   abort,
-    output logic     [WADDR_W-1:0] base_addr,
-    output logic     [COUNT_W-1:0] frame_count,
-    output logic     [RETRY_W-1:0] retry_limit,
-    output logic   [TIMEOUT_W-1:0] pin_timeout,
-    input  logic                   busy,
-    input  logic                   active,
-    input  logic                   run_done,
-    input  logic                   run_error,
-    input  logic                   run_aborted,
-    input  logic     [ CODE_W-1:0] error_code,
-    input  logic     [WADDR_W-1:0] error_addr,
-    input  logic     [COUNT_W-1:0] frames_sent,
-    input  logic                   refetch,
-    input  logic                   check_fail,
-    input  logic                   resp_fail,
-    input  logic                   pins_cut,
-    output logic                   irq
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  cfg_req_t                 cfg_req,
+    output cfg_rsp_t                 cfg_rsp,
+    output logic                     start,
+    output logic                     abort,
+    output logic     [  WADDR_W-1:0] base_addr,
+    output logic     [  COUNT_W-1:0] frame_count,
+    output logic     [  RETRY_W-1:0] retry_limit,
+    output logic     [TIMEOUT_W-1:0] pin_timeout,
+    input  logic                     busy,
+    input  logic                     active,
+    input  logic                     run_done,
+    input  logic                     run_error,
+    input  logic                     run_aborted,
+    input  logic     [   CODE_W-1:0] error_code,
+    input  logic     [  WADDR_W-1:0] error_addr,
+    input  logic     [  COUNT_W-1:0] frames_sent,
+    input  logic                     refetch,
+    input  logic                     check_fail,
+    input  logic                     resp_fail,
+    input  logic                     pins_cut,
+    output logic                     irq
 );
 
   import sw_pkg::*;
@@ -331,7 +331,11 @@ module sw_src_regs #(
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy && frame_count != '0);
   a_pin_timeout_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) busy && $past(busy) |-> $stable(pin_timeout));
+  assert property (@(posedge clk) disable iff (!rst_n) busy && $past(
+      busy
+  ) |-> $stable(
+      pin_timeout
+  ));
   a_pin_cut_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) pins_cut |-> busy);
   a_one_outcome :

@@ -93,81 +93,81 @@ module sw_psn #(
   // Configuration
   // --------------------------------------------------------------------------
 
-  cfg_req_t                             cfg_req;
-  cfg_rsp_t                             cfg_rsp;
-  cfg_rsp_t                             sched_cfg_rsp;
-  cfg_rsp_t                             node_cfg_rsp;
-  cfg_rsp_t                             src_cfg_rsp;
-  cfg_req_t                             tap_cfg_req;
-  cfg_rsp_t                             tap_cfg_rsp;
-  cfg_req_t   [   NODES-1:0]            node_cfg_req;
-  cfg_rsp_t   [   NODES-1:0]            node_cfg_rsp_leaf;
+  cfg_req_t                           cfg_req;
+  cfg_rsp_t                           cfg_rsp;
+  cfg_rsp_t                           sched_cfg_rsp;
+  cfg_rsp_t                           node_cfg_rsp;
+  cfg_rsp_t                           src_cfg_rsp;
+  cfg_req_t                           tap_cfg_req;
+  cfg_rsp_t                           tap_cfg_rsp;
+  cfg_req_t   [ NODES-1:0]            node_cfg_req;
+  cfg_rsp_t   [ NODES-1:0]            node_cfg_rsp_leaf;
 
-  bank_t      [         1:0]            bank;
-  nmap_t      [         1:0][NODES-1:0] nmap;
-  logic       [         7:0]            seq_window;
-  logic       [        23:0]            hunt_limit;
+  bank_t      [       1:0]            bank;
+  nmap_t      [       1:0][NODES-1:0] nmap;
+  logic       [       7:0]            seq_window;
+  logic       [      23:0]            hunt_limit;
 
-  sw_events_t                           framer_events;
-  sw_events_t                           seq_events;
-  sw_events_t                           egress_events;
-  sw_events_t                           sched_events;
-  sw_events_t                           events;
+  sw_events_t                         framer_events;
+  sw_events_t                         seq_events;
+  sw_events_t                         egress_events;
+  sw_events_t                         sched_events;
+  sw_events_t                         events;
 
-  logic                                 locked;
-  logic                                 prov;
-  logic                                 hunt_expired;
-  logic                                 pattern_open;
-  logic                                 capture_active;
-  logic       [        31:0]            last_record;
-  logic                                 regs_irq;
-  logic                                 src_irq;
-  cfg_rsp_t   [  GROUPS-1:0]            bist_cfg_rsp;
-  cfg_rsp_t                             fuse_cfg_rsp;
-  cfg_rsp_t                             mem_cfg_rsp;
-  logic       [  GROUPS-1:0]            bist_irq;
-  logic                                 fuse_irq;
+  logic                               locked;
+  logic                               prov;
+  logic                               hunt_expired;
+  logic                               pattern_open;
+  logic                               capture_active;
+  logic       [      31:0]            last_record;
+  logic                               regs_irq;
+  logic                               src_irq;
+  cfg_rsp_t   [GROUPS-1:0]            bist_cfg_rsp;
+  cfg_rsp_t                           fuse_cfg_rsp;
+  cfg_rsp_t                           mem_cfg_rsp;
+  logic       [GROUPS-1:0]            bist_irq;
+  logic                               fuse_irq;
 
   // --------------------------------------------------------------------------
   // Scan path streams
   // --------------------------------------------------------------------------
 
-  logic                                 src_active;
-  logic                                 framer_idle;
-  logic                                 pins_cut;
-  logic                                 pins_off;
-  logic                                 framer_framed;
-  logic       [         1:0]            framer_framed_late;
-  logic                                 framer_pin_state;
-  logic                                 src_valid;
-  logic       [       W-1:0]            src_data;
-  logic                                 framer_in_valid;
-  logic       [       W-1:0]            framer_in_data;
-  fstream_t                             fstream;
-  ebeat_t                               ebeat;
-  cmd_t                                 cmd_root;
-  cmd_t       [   NODES-1:0]            cmd_leaf;
-  reply_t     [   NODES-1:0]            reply_leaf;
-  reply_t                               reply_root;
-  nstat_t     [   NODES-1:0]            nstat_leaf;
-  nstat_t                               nstat_root;
+  logic                               src_active;
+  logic                               framer_idle;
+  logic                               pins_cut;
+  logic                               pins_off;
+  logic                               framer_framed;
+  logic       [       1:0]            framer_framed_late;
+  logic                               framer_pin_state;
+  logic                               src_valid;
+  logic       [     W-1:0]            src_data;
+  logic                               framer_in_valid;
+  logic       [     W-1:0]            framer_in_data;
+  fstream_t                           fstream;
+  ebeat_t                             ebeat;
+  cmd_t                               cmd_root;
+  cmd_t       [ NODES-1:0]            cmd_leaf;
+  reply_t     [ NODES-1:0]            reply_leaf;
+  reply_t                             reply_root;
+  nstat_t     [ NODES-1:0]            nstat_leaf;
+  nstat_t                             nstat_root;
 
-  eunload_t                             eunload;
-  ecredit_t                             ecredit;
-  logic                                 rec_valid;
-  sw_record_t                           rec;
+  eunload_t                           eunload;
+  ecredit_t                           ecredit;
+  logic                               rec_valid;
+  sw_record_t                         rec;
 
-  logic                                 accept_valid;
-  logic                                 accept_bank;
-  logic       [         1:0]            framer_in_use;
-  logic       [         1:0]            seq_in_use;
-  logic       [         1:0]            egress_in_use;
-  logic       [         1:0]            in_use;
+  logic                               accept_valid;
+  logic                               accept_bank;
+  logic       [       1:0]            framer_in_use;
+  logic       [       1:0]            seq_in_use;
+  logic       [       1:0]            egress_in_use;
+  logic       [       1:0]            in_use;
 
-  logic       [   NODES-1:0]            len_written;
-  logic                                 lencheck_start;
-  logic                                 lencheck_bank;
-  logic       [   NODES-1:0]            lencheck_ok;
+  logic       [ NODES-1:0]            len_written;
+  logic                               lencheck_start;
+  logic                               lencheck_bank;
+  logic       [ NODES-1:0]            lencheck_ok;
 
   assign in_use = framer_in_use | seq_in_use | egress_in_use;
   assign events = framer_events | seq_events | egress_events | sched_events;
@@ -356,19 +356,19 @@ module sw_psn #(
       .ecredit_t(ecredit_t),
       .reply_t  (reply_t)
   ) u_egress (
-      .clk         (clk),
-      .rst_n       (clk_rst_n),
-      .in          (ebeat),
-      .unload      (eunload),
-      .reply       (reply_root),
-      .credit      (ecredit),
-      .rec_valid   (rec_valid),
-      .rec         (rec),
-      .out_valid   (pkt_out_valid),
-      .out_data    (pkt_out_data),
-      .in_use      (egress_in_use),
-      .last_record (last_record),
-      .events      (egress_events)
+      .clk        (clk),
+      .rst_n      (clk_rst_n),
+      .in         (ebeat),
+      .unload     (eunload),
+      .reply      (reply_root),
+      .credit     (ecredit),
+      .rec_valid  (rec_valid),
+      .rec        (rec),
+      .out_valid  (pkt_out_valid),
+      .out_data   (pkt_out_data),
+      .in_use     (egress_in_use),
+      .last_record(last_record),
+      .events     (egress_events)
   );
 
   // --------------------------------------------------------------------------

@@ -78,8 +78,15 @@ PDK_DONT_USE = sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
 
 VERILATOR         ?= verilator
 SLANG             ?= slang
+VERIBLE_FORMAT    ?= verible-verilog-format
 VERILATOR_WAIVERS := lint/verilator.vlt
 SLANG_WAIVERS     := lint/slang.f
+
+# Design files of both builds and the headers that they include
+FORMAT_SOURCES := $(sort $(foreach build,$(BUILDS), \
+  $(shell grep '^rtl/.*\.sv$$' $(call rtl_list,$(build)))))
+FORMAT_FILES   := $(FORMAT_SOURCES) $(sort $(addprefix rtl/,$(shell sed -n \
+  's/^[[:space:]]*`include[[:space:]]*"\([^"]*\)".*/\1/p' $(FORMAT_SOURCES))))
 
 .PHONY: help versions lint test elab synth synth-unit coverage formal mutants model \
         pnr efficiency campaign powerup mem-campaign gate equiv equiv-units \
@@ -87,7 +94,7 @@ SLANG_WAIVERS     := lint/slang.f
 
 help:
 	@echo "Targets:"
-	@echo "  lint        lint both builds with Verilator -Wall and slang"
+	@echo "  lint        lint both builds with Verilator -Wall, slang and the Verible formatter"
 	@echo "  test        run dv/tests.list and dv/unit.list in the simulator"
 	@echo "  elab        check both builds for latches, loops and driver faults"
 	@echo "  synth       synthesize both builds at the slow corner"
@@ -113,15 +120,15 @@ help:
 
 versions:
 	@for command in "$(VERILATOR) --version" "$(SLANG) --version" \
-	    $(TOOL_VERSIONS) "yosys -V" "sby --version" "openroad -version" \
-	    "rumur --version"; do \
+	    "$(VERIBLE_FORMAT) --version" $(TOOL_VERSIONS) "yosys -V" "sby --version" \
+	    "openroad -version" "rumur --version"; do \
 	  printf '%-22s ' "$${command%% *}"; \
 	  $$command 2>&1 | head -n 1 || echo "not found"; \
 	done
 
 # Every command that the CI targets call
-CI_COMMANDS := $(VERILATOR) verilator_coverage $(SLANG) yosys yosys-abc sby eqy \
-  $(TOOL_COMMANDS) python3 awk sed grep sort cut find xargs timeout
+CI_COMMANDS := $(VERILATOR) verilator_coverage $(SLANG) $(VERIBLE_FORMAT) yosys yosys-abc \
+  sby eqy $(TOOL_COMMANDS) python3 awk sed grep sort cut find xargs timeout
 
 check-tools:
 	@missing=0; \
@@ -140,7 +147,7 @@ clean:
 
 # Large build first, because its runs are the longest
 LINT_RUNS := $(foreach build,$(BUILDS),lint-verilator-$(build) lint-verilator-synth-$(build) \
-  lint-slang-$(build))
+  lint-slang-$(build)) lint-format
 
 lint:
 	$(MAKE) --no-print-directory -O -j$(JOBS) $(LINT_RUNS)
@@ -157,6 +164,21 @@ lint-verilator-synth-%: FORCE
 lint-slang-%: FORCE
 	$(SLANG) --quiet --top $(TOP) -Wextra -Werror \
 	  -f $(SLANG_WAIVERS) -f $(call rtl_list,$*)
+
+# The formatter exits with 0 on a file that it cannot read or parse, so any
+# message fails the check as well.
+lint-format: FORCE
+	@test -n "$(FORMAT_SOURCES)" || { echo "lint-format: no RTL files listed" >&2; exit 1; }
+	@command -v $(VERIBLE_FORMAT) > /dev/null || \
+	  { echo "lint-format: $(VERIBLE_FORMAT) is not on PATH" >&2; exit 1; }
+	@failed=0; \
+	for file in $(FORMAT_FILES); do \
+	  message=$$($(VERIBLE_FORMAT) --verify $$file 2>&1 > /dev/null); \
+	  if [ $$? -ne 0 ] || [ -n "$$message" ]; then \
+	    echo "lint-format: $${message:-$$file: not in Verible format}" >&2; failed=1; fi; \
+	done; \
+	[ $$failed -ne 0 ] || echo "lint-format: $(words $(FORMAT_FILES)) files in Verible format"; \
+	exit $$failed
 
 # ============================================================================
 # Simulation

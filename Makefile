@@ -366,7 +366,7 @@ END {
       print "no " only_name " test on the " only_build " build in " tests
       exit 1
     }
-    if (figure_count == 0) {
+    if (labels != "" && figure_count == 0) {
       print "no " labels " line in the " only_name " log"
       exit 1
     }
@@ -420,7 +420,8 @@ check-tests:
 
 test: check-tests
 	$(MAKE) --no-print-directory -O -j$(JOBS) RUNS_MK=$(TEST_DIR)/runs.mk run-selected
-	@$(call summary,EFFICIENCY CAMPAIGN POWERUP MEM_REPAIR_RATE) | tee $(TEST_DIR)/summary.txt
+	@$(call summary,$(if $(SELECT_NAME),,EFFICIENCY CAMPAIGN POWERUP MEM_REPAIR_RATE),$(SELECT_NAME),$(SELECT_BUILD)) \
+	  | tee $(TEST_DIR)/summary.txt
 
 efficiency: check-tests
 	$(MAKE) --no-print-directory -O -j$(JOBS) RUNS_MK=$(TEST_DIR)/runs.mk \

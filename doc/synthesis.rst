@@ -533,8 +533,8 @@ address moved by 0.6 ns in the small build between two runs that changed
 only the scan path, and a node's unload lookup, unchanged, went to
 -2.496 ns in the large build when the framer, egress and sequencer changed.
 The wire estimate from the area of the whole top lengthens every wire of a
-large top. Without wires the release netlists have 4.690 ns (small) and
-4.688 ns (large) of slack, and the routed runs of section 6 have more than
+large top. Without wires the release netlists have 4.691 ns (small) and
+4.690 ns (large) of slack, and the routed runs of section 6 have more than
 2.6 ns at the slow corner.
 
 6 Layout

@@ -111,7 +111,8 @@ of each. It fails when any of them fails.
 
 CI time was brought down by removing repeated work, not checks. Coverage
 runs every small-build top-level test and, on the large build, only the
-three tests that the small build cannot run in Verilator. The unit benches,
+four tests that the small build cannot run (`compress_modes` needs the
+eight outputs that only CH_MAX of 8 allows). The unit benches,
 whose points the top-level runs reach, and the large-build twins of
 small-build tests are left out of coverage, each listed with its reason in
 `dv/coverage/not_run`, and all of them still run in `make test`. The large
@@ -125,7 +126,7 @@ behind each step, and their versions, are listed in `tools/README.rst`.
 
 | Target            | Action                                                     | In CI |
 |-------------------|------------------------------------------------------------|-------|
-| `make lint`       | Verilator `-Wall` and slang on both builds                 | yes   |
+| `make lint`       | Verilator `-Wall` and slang on both builds, and the Verible format check of their RTL | yes |
 | `make test`       | Top-level and unit test lists in the simulator, in parallel, from random initial state | yes |
 | `make elab`       | Synthesis reads both builds and refuses latches, loops and driver faults | yes |
 | `make mutants`    | Runs every mutant of `dv/mutants/mutants.tsv` against its test | yes |
@@ -177,8 +178,8 @@ wide when CH_MAX is 1) or on the landed commit (`.ci/run`).
 | Small build synthesis at the slow corner | 259,150 cells, 48,328 flops, 18 SRAM macros, worst `clk` setup slack -0.032 ns (two framer endpoints, 4.640 ns without wires), `tck` 9.754 ns | 0 ns or more (missed, known issue 1) | `make synth-small` |
 | Large build synthesis at the slow corner | 2,555,348 cells, 445,318 flops, 18 SRAM macros, worst `clk` setup slack -0.258 ns (nine endpoints of one BIST group, 4.704 ns without wires), `tck` 9.751 ns; 0.070 ns on commit 2d99bb4 | 0 ns or more (missed, known issue 1) | `make synth-large` |
 | Scan node cells, large build (48 nodes) | 2,171,995 with scan compression, from 2,075,978 in release 1.0 (4.6 % more) | at most 10 % more | `make synth-large` |
-| RTL line and branch coverage, both builds merged | 97.9 % of lines, 97.7 % of branches after exclusions, 50 of 50 cover points hit, on every small-build top-level run and three large-build runs (the runs left out are listed with their reason in `dv/coverage/not_run`) | 90 % each, every cover point | `make coverage` |
-| Mutants (30 drawn) | 26 killed, 2 proved equivalent, 2 waived | every mutant killed or proved, at most 2 waived | `make mutants` |
+| RTL line and branch coverage, both builds merged | 97.9 % of lines, 97.7 % of branches after exclusions, 59 of 60 cover points hit and `c_compress_masked_x` listed as unreachable in two states (known issue 44), on every small-build top-level run and four large-build runs (the runs left out are listed with their reason in `dv/coverage/not_run`) | 90 % each, every cover point | `make coverage` |
+| Mutants (34 rows: 30 drawn at the release and 4 on the compression lines) | 28 killed, 4 proved equivalent, 2 waived | every mutant killed or proved, at most 2 waived | `make mutants` |
 | Gate-level test `basic`, small-build netlist of the `small` layout run | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
 | Control outputs after reset from X, small-build netlist of the `small` layout run | none unknown, with either reset released first | every control output known | `make gate` |
 | Equivalence of the synthesized small build with its RTL | equivalent, 5,521 compare points (2,293 outputs, 3,228 macro pins), 147 s, netlist of the `small` layout run | equal | `make equiv` |
@@ -236,11 +237,10 @@ check, or a weakness found by a probe or by reasoning.
    delay line) and by 0.258 ns in the large build (nine endpoints of the
    redundancy analysis of one BIST group), units whose RTL did not change
    (`make synth-small`, `make synth-large`, ideal clock). The best figures
-   are 0.070 ns (large) and -0.032 ns (small). Slack moves by up to 2.9 ns
-   between synthesis runs of units whose RTL did not change, because
-   synthesis trades spare time for area across the whole design, and its
-   layout estimate met the clock in both runs (0.005 ns small, 0.05 ns
-   large). Every routed run of `make pnr` has more than 3 ns of setup slack
+   are 0.070 ns (large) and -0.032 ns (small). Slack moves by more than
+   2.4 ns between synthesis runs of units whose RTL did not change, because
+   synthesis trades spare time for area across the whole design (synthesis
+   document, section 5). Every routed run of `make pnr` has more than 2.7 ns of setup slack
    at the slow corner. One earlier run buffered the unload bank bit of a
    node's command through a chain of 13 inverters and missed the clock by
    2.496 ns in 28 endpoints of one node, which resolving both banks side by
@@ -383,9 +383,9 @@ check, or a weakness found by a probe or by reasoning.
     lands after it by the order of the outcomes over the sweep.
 29. Synthesis estimates every wire from the area of the whole top, which
     makes its setup figures pessimistic for a large top: the small build has
-    0.212 ns of slack with that estimate and 4.691 ns without wires
-    (`make synth-small`), and the routed runs of `make pnr` have more slack
-    than either. The layout's timer and synthesis were seen to
+    -0.032 ns of slack with that estimate and 4.640 ns without wires
+    (`make synth-small`), and the routed `small` run of `make pnr` has
+    4.146 ns at the slow corner. The layout's timer and synthesis were seen to
     time one path of the same netlist 5.5 ns apart.
 30. The router's DRC report holds at most 20,000 violations, so `make pnr`
     counts no more than that in a run.
@@ -500,7 +500,7 @@ check, or a weakness found by a probe or by reasoning.
     flight. The testbench cores keep within A_MAX.
 48. The X-masks of both banks (C_MAX bits per node and bank) are held in the
     slot scheduler and carried to the nodes. The scheduler grew from 23,298
-    to 59,003 cells in the large build (`make synth-large`), and 6,144 of its
+    to 59,019 cells in the large build (`make synth-large`), and 6,144 of its
     flops hold X-mask bits.
 49. A compressed node with a chain count of zero still has a slot of
     max(m, q) or m + 2q bits. A lower node that overlaps it therefore fails

@@ -430,7 +430,8 @@ which sets BUSY for at most 256 cycles and then sets either VALID or ERR with
 an error code. Validation checks the rules below in the order given and
 reports the first that fails. Node rules are checked for enabled nodes in
 ascending node index, all rules of one node before the next node, and
-ERR_NODE holds the failing node's index. Rules 7 and 8 are checked only for
+ERR_NODE holds the failing node's index, or zero when rule 1 or 2 fails.
+Rules 7 and 8 are checked only for
 nodes with COMPRESS set, and they come before rule 4, so the error codes
 are not in check order. Rules 4 to 6 use the slot width S of the node's
 mode (section 4.4). The table gives the rules in check order.
@@ -466,8 +467,11 @@ A bank is in use from the acceptance of a header that names it until the
 egress has sent that frame's CRC (for a frame the egress does not send, until
 its verdict), and while a pattern that uses it is open (section 7). A write to
 a bank register or a commit of a bank while it is in use is refused with
-PSLVERR and has no effect. When a write would take effect in the cycle that a
-header naming the bank is accepted, the write is refused. A write to a
+PSLVERR and has no effect. The same holds while the bank's validation runs
+(BUSY set). When a write would take effect in the cycle that a
+header naming the bank is accepted, the write is refused. A BANK_CTRL write
+that commits a refused bank is refused whole, so a write of both COMMIT bits
+commits neither bank when one of them is in use or busy. A write to a
 CHAIN_LEN register is refused while either bank is in use, and an accepted
 CHAIN_LEN write clears the VALID bit of both banks.
 
@@ -710,7 +714,13 @@ capture window.
 
 For shift k of a pattern with length L, chain c of programmed length l_c
 receives a zero for k < L - l_c and its stimulus bit otherwise, so every
-chain's load ends on the last shift. The response of shift k is the chain's
+chain's load ends on the last shift. A node counts k itself. It sets k to
+zero at its first shift after it takes a FIRST frame, and adds one at every
+shift it makes. Packets that an overrun skips are not shifted and do not
+advance k, and frames that the node does not take (adopted frames) neither
+restart nor advance it. A pattern in which this count departs from the
+packet number is unclean (section 7.1) and is never captured, so only the
+stimulus of that pattern is affected. The response of shift k is the chain's
 ``scan_out`` value sampled at that shift, before the chain moves. It is
 returned for k < l_c and replaced by zero for k >= l_c. Chains c >= n of a
 node receive zero and are not shifted differently from the others.
@@ -883,6 +893,8 @@ delivered and are not counted. Entries written during a frame are committed with
 its verdict and rolled back otherwise. A full log stays full until cleared,
 and further fails are not logged. NODE_CTRL.CLEAR clears both sets of counts and the
 log. A clear in the same cycle as a commit wins, and the commit is lost.
+A clear in the cycle in which the node counts a FIRST frame also wins, so
+that frame is not counted and its log entries carry pattern number 0.
 A clear also discards the compare results that the node holds for a frame
 whose verdict has not reached it yet, so those results neither enter the log
 nor set the frame's CMPF.
@@ -1211,8 +1223,8 @@ The global registers are listed below. Counters are 32 bits and wrap.
    * - 0x028
      - LAST_RECORD
      - RO
-     - Bits 28, 26:8 and 15:8 of the last status header sent with a record, in
-       the same positions, [16] set once a record has been sent
+     - Bits 28 and 26:8 of the last status header sent with a record, in
+       the same positions, so [16] (RV) is set once a record has been sent
    * - 0x040
      - FRAMES_OK
      - RO
@@ -1351,11 +1363,12 @@ registers.
    * - 0x804 + 16e
      - LOG_FAIL_LO
      - RO
-     - Entry e: fail vector of chains 31 to 0
+     - Entry e: fail vector bits 31 to 0 (chains, or outputs with OUTPUTS set)
    * - 0x808 + 16e
      - LOG_FAIL_HI
      - RO
-     - Entry e: fail vector of chains 63 to 32 (zero in the small build)
+     - Entry e: fail vector bits 63 to 32 of chains (zero in the small build
+       and with OUTPUTS set)
    * - 0x80C + 16e
      - LOG_KIND
      - RO

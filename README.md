@@ -183,7 +183,7 @@ wide when CH_MAX is 1) or on the landed commit (`.ci/run`).
 | Gate-level test `basic`, small-build netlist of the `small` layout run | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
 | Control outputs after reset from X, small-build netlist of the `small` layout run | none unknown, with either reset released first | every control output known | `make gate` |
 | Equivalence of the synthesized small build with its RTL | equivalent, 5,521 compare points (2,293 outputs, 3,228 macro pins), 147 s, netlist of the `small` layout run | equal | `make equiv` |
-| Equivalence of a synthesized large-build node with its RTL | equivalent, 233 compare points, on commit 2d99bb4, netlist of its `node` layout run | equal | `make equiv` |
+| Equivalence of a large-build node with its RTL | equivalent, 233 compare points, 45 s, routed netlist of the `node` layout run made again on commit 6db0bd2 with the same figures as on 4626b98 | equal | `make pnr` (`PNR_RUNS=node`) |
 | Equivalence of synthesized large-build units with their RTL, release 1.0 | 11 of 11 equivalent | equal | `make equiv-units` |
 | Formal proofs | framer relock to depth 44 (frames of COUNT zero) and 60 (one 64-bit packet, false sync in payload), noise up to 13 cycles in both, CRC lemma by k-induction at every depth, slot bit accounting to depth 15, all pass, 176 s with the checks side by side | | `make formal` |
 

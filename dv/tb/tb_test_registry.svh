@@ -89,6 +89,11 @@ class tb_test_registry;
         return group;
       end
 
+      "compress_random": begin
+        tb_compress_random_tests group = new(env);
+        return group;
+      end
+
       default: begin
         env.log.error($sformatf("unknown test %s", name));
         return null;

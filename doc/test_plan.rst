@@ -216,7 +216,8 @@ Interface Specification.
      - ``c_overrun``, ``c_skip``, ``c_run_waits_input``
    * - Scan compression (4.4, 5.2, 8.6, 9)
      - ``compress_modes``, ``compress_capture``, ``compress_alternate``,
-       ``compress_xmask_join``, ``compress_faults``, ``campaign_compress``
+       ``compress_xmask_join``, ``compress_faults``, ``campaign_compress``,
+       ``compress_random``
      - ``compress``, ``compress_xmask``, ``node``, ``sched``
      - ``c_shift_stream``, ``c_shift_compare``,
        ``c_shift_compressed_stream``, ``c_shift_compressed_compare``,
@@ -1051,6 +1052,31 @@ Each test runs on both builds with seed 1. The table gives the tests.
      - The bit-error campaign stream of 300 frames (small build) or 120
        frames (large build) with compressed nodes
      - Every corrupted frame flagged and no capture on one
+   * - ``compress_random``
+     - Constrained-random traffic from the seed over six nodes (eight of
+       the 48 in the large build, node 0 always among them), in 64 epochs
+       (small build) or 10 (large build). Every bank map draws each node's
+       enable, mode, m, q, chain count, offset gap, X-mask, P and L, and
+       an uncompressed node sometimes carries random M, Q and X-mask
+       fields. Chain lengths (zero and L included) and core faults are
+       drawn per epoch with both banks idle, because CHAIN_LEN is refused
+       while a bank is in use. Each core's acknowledge latency (1 to A_MAX,
+       fixed or random per handshake) is drawn per group of patterns.
+       Inside an epoch the traffic moves from bank to bank, and the idle
+       bank is written again while the other is in use, sometimes first
+       with a map that breaks rule 7 or 8, so that nodes join and leave.
+       Expected bits are flipped and bit errors and lost frames are planted
+       at random. Every fourth epoch sends single-frame patterns at P = W
+       without idle beats until frames overrun, then clean patterns
+     - Egress, records, shifts and captures against the model, both sets
+       of fail counts and the log at the end of every epoch, and each
+       pattern's capture outcome from the stimulus. IN_USE is read inside a
+       frame of the bank in use, where a write to its X-mask, its map or a
+       CHAIN_LEN register must be refused without effect. A one-line
+       summary gives the draws by mode, q and m. The test fails when a mode
+       or an allowed q was never drawn, when an overrun epoch forced no
+       overrun, or when no join, leave, commit beside a bank in use, bit
+       error, chain fail or output fail occurred
 
 The decompressor and the compactor also have a unit testbench
 (``compress``) with a model of its own, and the four-state runs

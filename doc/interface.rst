@@ -718,9 +718,11 @@ chain's load ends on the last shift. A node counts k itself. It sets k to
 zero at its first shift after it takes a FIRST frame, and adds one at every
 shift it makes. Packets that an overrun skips are not shifted and do not
 advance k, and frames that the node does not take (adopted frames) neither
-restart nor advance it. A pattern in which this count departs from the
-packet number is unclean (section 7.1) and is never captured, so only the
-stimulus of that pattern is affected. The response of shift k is the chain's
+restart nor advance it. A node that is not enabled in the bank of the
+frames since the last FIRST frame makes no shift in them and keeps k at
+zero. Where this count departs from the packet number, the frame belongs to
+an unclean pattern or to no pattern (section 7.1) and never leads to a
+capture. The response of shift k is the chain's
 ``scan_out`` value sampled at that shift, before the chain moves. It is
 returned for k < l_c and replaced by zero for k >= l_c. Chains c >= n of a
 node receive zero and are not shifted differently from the others.

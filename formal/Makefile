@@ -10,7 +10,7 @@ ROOT   := ..
 BUILD  ?= $(ROOT)/build/formal
 SEED   ?= 1
 # The slot proof is the longest check, so it starts first under -j
-PROOFS := slot_bits node_modes framer_relock
+PROOFS := slot_bits node_modes framer_relock seq_room
 
 # Every target writes only its own folder, log and result file, so the
 # checks run side by side under -j, and each one's output is printed whole
@@ -33,6 +33,11 @@ node_modes_CI       := cover
 node_modes_COVER    := cover
 node_modes_DEEP     :=
 node_modes_FAILS    :=
+seq_room_PROVE      := large small
+seq_room_CI         := cover
+seq_room_COVER      := cover
+seq_room_DEEP       :=
+seq_room_FAILS      :=
 
 include $(ROOT)/tools/tools.mk
 
@@ -42,6 +47,7 @@ OUT := $(abspath $(BUILD))
 framer_relock_MODULES := sw_framer sw_frame_candidate sw_frame_tracker sw_frame_line sw_delin sw_crc32c
 slot_bits_MODULES     := sw_node sw_node_capture sw_node_decomp sw_node_cmp sw_node_regs sw_node_resp
 node_modes_MODULES    := sw_node sw_node_capture sw_node_decomp sw_node_cmp sw_node_regs sw_node_resp
+seq_room_MODULES      := sw_seq_issue sw_seq_issue_before
 
 .PHONY: all prove cover cover-ci deep sim crc-equiv clean FORCE
 

@@ -517,13 +517,37 @@ front of the bound arithmetic. That change was proved equal to the former
 lookup on both builds by an equivalence check of the module alone (not
 committed). No latency at the ports changed.
 
+With scan compression a node forms the remaining pattern length for both
+banks from the registered shift index and picks one with the command's bank
+afterwards, so the buffer tree of the bank bit no longer lies in front of
+the subtraction. That change was proved equal to the node before it on both
+builds. The current ``sw_node.sv`` with only that change undone was kept
+outside the repository, synthesized with ``make synth-unit SYNTH_STAGES=1
+UNIT=sw_node`` and proved equal to the current RTL by ``make equiv``
+(``UNIT=sw_node``, with ``NETLIST`` and ``STAGES`` from that run). Every
+compare point was proved, 233 in the large build in 15 s and 105 in the
+small build in 8 s. A copy of the former RTL with a planted fault (the
+remaining length taken from the registered index also at a pattern start)
+was found not equal by the same steps in the large build, so the check
+does see this logic. That copy is a deliberate test bug and is not part of
+the project.
+
 The sequencer stalls a shift while the node windows hold four packets. It
 compared the read PSN with the oldest held PSN through a subtraction, which
 failed the clock in the small build with scan compression. Each held entry
 now stores the PSNs that follow its own inside the window, and the check is
-a set of equality compares with the read PSN. The change has no equivalence
-proof against the subtraction. The sequencer unit benches and the top-level
-tests pass on it.
+a set of equality compares with the read PSN. The stored PSNs are new
+registers, so the registers of the two designs do not pair one to one.
+``make equiv`` of ``sw_shift_seq`` against a netlist of the former RTL, made
+as for the node, ended as not equal (exit 1) in both builds. It reported
+registers, paired by name, whose next states differ, but no difference at
+a port, so it neither proves the change nor refutes it. The change is
+instead proved by the window room proof of ``make formal`` (``seq_room``),
+which compares the command issue with the module before the change at
+every depth by k-induction, in both builds. It assumes only the
+sequencer's own rule that no more packets are released from the window
+than it holds. The sequencer unit benches and the top-level tests pass on
+the change.
 
 Slack moves between runs of units whose RTL did not change, because
 synthesis trades spare time for area across the whole design. The

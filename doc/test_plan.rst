@@ -1060,6 +1060,10 @@ against the other rules, the four-bit error fields and the X-mask register
 rules. The bounded proof ``node_modes`` in ``make formal`` shows that two
 nodes whose maps differ only in their mode fields shift and raise
 ``capture_req`` in the same cycles (``formal/README.rst``, section 5).
+The proof ``seq_room`` in ``make formal`` shows by k-induction that the
+sequencer's command issue, whose window room check became a set of
+equality compares for timing, acts exactly as it did with the subtraction
+(``formal/README.rst``, section 6).
 
 3 Cover Points
 ==============

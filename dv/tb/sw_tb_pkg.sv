@@ -39,6 +39,7 @@ package sw_tb_pkg;
   `include "tb_torn_tests.svh"
   `include "tb_compress_tests.svh"
   `include "tb_compress_fault_tests.svh"
+  `include "tb_compress_switch_tests.svh"
 
   `include "tb_test_registry.svh"
 

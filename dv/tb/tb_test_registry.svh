@@ -89,6 +89,11 @@ class tb_test_registry;
         return group;
       end
 
+      "compress_switch": begin
+        tb_compress_switch_tests group = new(env);
+        return group;
+      end
+
       default: begin
         env.log.error($sformatf("unknown test %s", name));
         return null;

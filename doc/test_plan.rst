@@ -1058,6 +1058,19 @@ Each test runs on both builds with seed 1. The table gives the tests.
      - The bit-error campaign stream of 300 frames (small build) or 120
        frames (large build) with compressed nodes
      - Every corrupted frame flagged and no capture on one
+   * - ``compress_switch``
+     - Six batches of eight short patterns that alternate between the banks
+       (L = 8 and L = 10, frames of one to three packets). Nodes 0 to 2 are
+       compressed in both banks with their own m, q, offset and X-mask, and
+       node 0 has faulty chains that are masked in one bank only. A switch
+       follows a LAST frame and T_W idle beats, or a frame of a pattern that
+       is then abandoned, with the FIRST frame of the other bank directly
+       behind it
+     - Egress, records, both sets of fail counts and the log after each
+       batch. The run fails when a kind or direction of switch is missing,
+       when a kind shows no output fail where it compares, or when on the
+       32-bit bus no response of the old bank is still in the block at the
+       first shift of the new one
 
 The decompressor and the compactor also have a unit testbench
 (``compress``) with a model of its own, and the four-state runs

@@ -542,7 +542,7 @@ registers, so the registers of the two designs do not pair one to one.
 as for the node, ended as not equal (exit 1) in both builds. It reported
 registers, paired by name, whose next states differ, but no difference at
 a port, so it neither proves the change nor refutes it. The change is
-instead proved by the window room proof of ``make formal`` (``seq_room``),
+instead proved by the window room proof (``make -C formal seq-room``),
 which compares the command issue with the module before the change at
 every depth by k-induction, in both builds. It assumes only the
 sequencer's own rule that no more packets are released from the window

@@ -1105,11 +1105,12 @@ known. The scheduler unit testbench checks codes 7 and 8, their order
 against the other rules, the four-bit error fields and the X-mask register
 rules. The bounded proof ``node_modes`` in ``make formal`` shows that two
 nodes whose maps differ only in their mode fields shift and raise
-``capture_req`` in the same cycles (``formal/README.rst``, section 5).
-The proof ``seq_room`` in ``make formal`` shows by k-induction that the
-sequencer's command issue, whose window room check became a set of
+``capture_req`` in the same cycles (formal proofs document, section 5).
+The proof ``seq_room`` (``make -C formal seq-room``, outside CI, because it
+takes the former module from the repository's history) shows by k-induction
+that the sequencer's command issue, whose window room check became a set of
 equality compares for timing, acts exactly as it did with the subtraction
-(``formal/README.rst``, section 6).
+(formal proofs document, section 6).
 
 3 Cover Points
 ==============

@@ -10,7 +10,7 @@ ROOT   := ..
 BUILD  ?= $(ROOT)/build/formal
 SEED   ?= 1
 # The slot proof is the longest check, so it starts first under -j
-PROOFS := slot_bits node_modes framer_relock seq_room
+PROOFS := slot_bits node_modes framer_relock
 
 # Every target writes only its own folder, log and result file, so the
 # checks run side by side under -j, and each one's output is printed whole
@@ -33,11 +33,6 @@ node_modes_CI       := cover
 node_modes_COVER    := cover
 node_modes_DEEP     :=
 node_modes_FAILS    :=
-seq_room_PROVE      := large small
-seq_room_CI         := cover
-seq_room_COVER      := cover
-seq_room_DEEP       :=
-seq_room_FAILS      :=
 
 include $(ROOT)/tools/tools.mk
 
@@ -49,7 +44,7 @@ slot_bits_MODULES     := sw_node sw_node_capture sw_node_decomp sw_node_cmp sw_n
 node_modes_MODULES    := sw_node sw_node_capture sw_node_decomp sw_node_cmp sw_node_regs sw_node_resp
 seq_room_MODULES      := sw_seq_issue sw_seq_issue_before
 
-.PHONY: all prove cover cover-ci deep sim crc-equiv clean FORCE
+.PHONY: all prove cover cover-ci deep sim crc-equiv seq-room seq-room-src clean FORCE
 
 tasks = $(foreach proof,$(PROOFS),$(addprefix task-$(proof)-,$($(proof)_$(1))))
 
@@ -72,7 +67,7 @@ sim:      $(PROOFS:%=sim-%)
 define sby_task
 	@mkdir -p $(OUT)
 	@start=$$(date +%s); \
-	( cd $(1) && sby -f -d $(OUT)/$(1)_$(2) $(1).sby $(2) ) > $(OUT)/$(1)_$(2).log 2>&1; \
+	( cd $(or $(3),$(1)) && sby -f -d $(OUT)/$(1)_$(2) $(1).sby $(2) ) > $(OUT)/$(1)_$(2).log 2>&1; \
 	rc=$$?; seconds=$$(( $$(date +%s) - start )); \
 	status=$$(head -n 1 $(OUT)/$(1)_$(2)/status 2>/dev/null || echo "NO STATUS"); \
 	echo "$(1) $(2): $$status, exit $$rc, $$seconds s" | tee $(OUT)/$(1)_$(2).result; \
@@ -106,6 +101,43 @@ crc-equiv: FORCE
 	[ $$rc -eq 0 ] && [ "$$result" = UNSATISFIABLE ] && [ "$$outputs" = 2 ]
 
 # ----------------------------------------------------------------------------
+# Window room proof
+# ----------------------------------------------------------------------------
+
+# The proof sets the sequencer's issue module beside the module before its
+# room check by equality, which only the repository's history holds. It runs
+# outside CI, with that module taken from the history into the build folder,
+# and fails where the history is absent.
+SEQ_ROOM_BEFORE := 110e0ff^
+SEQ_ROOM_SRC    := $(OUT)/seq_room_src
+SEQ_ROOM_TASKS  := large small cover
+seq_room_SIM_LIST := $(SEQ_ROOM_SRC)/sim.f
+
+seq-room: $(SEQ_ROOM_TASKS:%=task-seq_room-%) sim-seq_room
+
+seq-room-src: FORCE
+	@rm -rf $(SEQ_ROOM_SRC) && mkdir -p $(SEQ_ROOM_SRC)
+	git -C $(ROOT) show $(SEQ_ROOM_BEFORE):rtl/sched/sw_seq_issue.sv | \
+	  sed 's/^module sw_seq_issue #/module sw_seq_issue_before #/' \
+	  > $(SEQ_ROOM_SRC)/sw_seq_issue_before.sv
+	grep -q '^module sw_seq_issue_before #' $(SEQ_ROOM_SRC)/sw_seq_issue_before.sv
+	sed -e 's|\.\./\.\./|$(abspath $(ROOT))/|g' \
+	  -e 's|^sw_seq_issue_before\.sv$$|$(SEQ_ROOM_SRC)/sw_seq_issue_before.sv|' \
+	  -e 's|^sw_seq_room\.sv$$|$(abspath seq_room)/sw_seq_room.sv|' \
+	  seq_room/seq_room.sby > $(SEQ_ROOM_SRC)/seq_room.sby
+	sed 's|^formal/seq_room/sw_seq_issue_before\.sv$$|$(SEQ_ROOM_SRC)/sw_seq_issue_before.sv|' \
+	  seq_room/sim.f > $(SEQ_ROOM_SRC)/sim.f
+
+define seq_room_rule
+task-seq_room-$(1): seq-room-src
+	$$(call sby_task,seq_room,$(1),$(SEQ_ROOM_SRC))
+endef
+
+$(foreach task,$(SEQ_ROOM_TASKS),$(eval $(call seq_room_rule,$(task))))
+
+sim-seq_room: seq-room-src
+
+# ----------------------------------------------------------------------------
 # Simulation
 # ----------------------------------------------------------------------------
 
@@ -114,7 +146,7 @@ crc-equiv: FORCE
 sim-%: FORCE
 	@mkdir -p $(OUT)
 	@start=$$(date +%s); \
-	( cd $(ROOT) && $(call sim_run,formal/$*/sim.f,sw_$*_tb,$(SEED),$($*_MODULES)) ) \
+	( cd $(ROOT) && $(call sim_run,$(or $($*_SIM_LIST),formal/$*/sim.f),sw_$*_tb,$(SEED),$($*_MODULES)) ) \
 	  > $(OUT)/$*_sim.log 2>&1; \
 	rc=$$?; seconds=$$(( $$(date +%s) - start )); \
 	last=$$(grep -v '^[[:space:]]*$$' $(OUT)/$*_sim.log | tail -n 1); \

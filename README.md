@@ -393,7 +393,7 @@ check, or a weakness found by a probe or by reasoning.
     overlapping sync words and headers, followed by a false sync at the end
     of the next tester frame's payload, keep lock away past two frame
     lengths (`make -C formal task-framer_relock-payload_noise` fails at step
-    60, `formal/README.rst` section 3.8). No second tracker runs while the
+    60, formal proofs document, section 3.8). No second tracker runs while the
     adopted forged frame runs, and after it fails the hunt starts behind its
     last beat (interface specification, section 6.4). Noise must forge two
     sync words and two headers for this, so the bit-error campaign does not
@@ -514,9 +514,14 @@ check, or a weakness found by a probe or by reasoning.
     frame, below the T_W of 40 that section 8.5 asks for where P < 3W/2 or
     frames are shorter than 256 beats. They pass, but outside the figure
     that the specification promises. The compression tests leave 40.
-52. Two timing changes made with the compression have no equivalence proof
-    against the logic before them: the node's remaining pattern length
-    formed for both banks and picked by the command's bank, and the
-    sequencer's window room check by equality with stored PSNs instead of a
-    subtraction. The node and sequencer unit benches and the top-level tests
-    pass on both.
+52. The sequencer's window room check by equality with stored PSNs is
+    proved equal to the subtraction before it for the issue module alone,
+    by k-induction on both builds (`make -C formal seq-room`, outside CI
+    because it takes the former module from the repository's history). The
+    proof assumes that no more done packets are released than the window
+    holds, which the design asserts (`a_done_held`) in simulation only.
+    `make equiv` of `sw_shift_seq` against a netlist of the former RTL ended
+    as not equal (exit 1) in both builds, on registers paired by name with
+    no difference at a port, because the stored PSNs are new registers. The
+    node's remaining pattern length change is proved equal to the node
+    before it on both builds (`make equiv`, synthesis document, section 5).

@@ -691,11 +691,123 @@ module sw_node #(
   a_quiet_scan_in :
   assert property (@(posedge clk) disable iff (!rst_n) !core_req.shift |-> core_req.scan_in == '0);
 
-  // Ring and core timing, alike in every mode
-  a_advance_with_shift :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_advance |-> s1_shift);
+  // --------------------------------------------------------------------------
+  // Map shadow
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned CMD_LAT = SW_NODE_CMD_LAT;
+  localparam int unsigned UNL_LAT = SW_NODE_UNL_LAT;
+
+  // Slot width S of a mode, from n chains, m channels and q = 2^Q outputs
+  function automatic int unsigned mode_slot_width(
+      input logic compress, input logic compare, input int unsigned chains,
+      input int unsigned inputs, input logic [1:0] qlog);
+    int unsigned output_count;
+    output_count = 1 << qlog;
+    case ({
+      compress, compare
+    })
+      2'b00:   return chains;
+      2'b01:   return 3 * chains;
+      2'b10:   return (inputs > output_count) ? inputs : output_count;
+      default: return inputs + 2 * output_count;
+    endcase
+  endfunction
+
+  // Lanes of one unload beat that fall in the slot, in this packet or the next
+  function automatic logic [W-1:0] slot_lanes(input logic [PHASE_W-1:0] phase, input logic has_next,
+                                              input int unsigned first, input int unsigned last,
+                                              input int unsigned packet_width);
+    int unsigned position;
+    for (int unsigned j = 0; j < W; j++) begin
+      position = int'(phase) + j;
+      if (position >= packet_width) begin
+        position -= packet_width;
+        slot_lanes[j] = has_next && position >= first && position < last;
+      end else begin
+        slot_lanes[j] = position >= first && position < last;
+      end
+    end
+  endfunction
+
+  // The map registers take the map one cycle late, and so does the shadow
+  nmap_t       [1:0]             shadow_map;
+  logic        [1:0][PLEN_W-1:0] shadow_plen;
+  logic        [1:0]             shadow_known;
+  int unsigned                   slot_first   [2];
+  int unsigned                   slot_last    [2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_map  <= '0;
+      shadow_plen <= '0;
+    end else begin
+      shadow_map  <= nmap;
+      shadow_plen <= {bank[1].plen, bank[0].plen};
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_map_check
+    assign shadow_known[b] = !$isunknown({shadow_map[b], shadow_plen[b]});
+    assign slot_first[b] = int'(shadow_map[b].offset);
+    assign slot_last[b] = slot_first[b] + mode_slot_width(
+        shadow_map[b].compress,
+        shadow_map[b].compare,
+        int'(shadow_map[b].count),
+        int'(shadow_map[b].channels),
+        shadow_map[b].qlog
+    );
+
+    a_map_end :
+    assert property (@(posedge clk) disable iff (!rst_n) shadow_known[b] |->
+        int'(map_end[b]) == slot_last[b] &&
+        int'(map_next_end[b]) == slot_last[b] + int'(shadow_plen[b]));
+  end
+
+  // --------------------------------------------------------------------------
+  // Command shadow (stages 0 to 3)
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic              compress;
+    logic [CHAINS-1:0] xmask;
+  } stage_map_t;
+
+  logic             shadow_frame_bank;
+  logic             command_bank;
+  stage_map_t [3:1] stage_map;
+
+  assign command_bank = cmd.frame ? cmd.bank : shadow_frame_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) shadow_frame_bank <= 1'b0;
+    else if (cmd.frame) shadow_frame_bank <= cmd.bank;
+  end
+
+  always_ff @(posedge clk) begin
+    stage_map[1].compress <= nmap[command_bank].compress;
+    stage_map[1].xmask    <= nmap[command_bank].xmask;
+    stage_map[2]          <= stage_map[1];
+    stage_map[3]          <= stage_map[2];
+  end
+
+  // The ring moves only in the cycle of the node's shift in a compressed
+  // mode, where the core sees the shift. The clear of the first shift is part
+  // of that shift.
+  a_ring_with_compressed_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      u_decomp.state
+  ) |-> core_req.shift && stage_map[2].compress);
   a_ring_only_on_advance :
   assert property (@(posedge clk) disable iff (!rst_n) !ring_advance |=> $stable(u_decomp.state));
+
+  // The compactor takes the X-mask of the shift's own bank, also when a frame
+  // of the other bank has entered stage 0 meanwhile.
+  a_xmask_of_shift_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_shift && s3_compress |-> u_cmp.xmask == stage_map[3].xmask);
+
+  // Ring and core timing, alike in every mode
   a_shift_after_command :
   assert property (@(posedge clk) disable iff (!rst_n)
       enabled && cmd.ends |=> s1_shift ##1 core_req.shift);
@@ -717,14 +829,62 @@ module sw_node #(
       cmd.capture && enabled, 3
   ));
 
+  // --------------------------------------------------------------------------
   // Reply lanes
-  a_reply_inside_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) (reply.data & ~reply.own) == '0);
+  // --------------------------------------------------------------------------
 
-  // The reply check stops at the first unknown scan_out of a chain that its
-  // X-mask does not take out, because the window may return that value.
-  logic [CHAINS-1:0] unknown_scan_out;
-  logic              unmasked_unknown;
+  // Slot lanes of each unload from the map shadow, delayed to the reply
+  logic [UNL_LAT:1][2*W-1:0] lanes_stage;
+  logic [UNL_LAT:1]          lanes_known;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lanes_stage <= '0;
+      lanes_known <= '0;
+    end else begin
+      for (int unsigned u = 0; u < 2; u++) begin
+        if (cmd.unload[u].valid && shadow_map[cmd.unload[u].bank].enable) begin
+          lanes_stage[1][u*W+:W] <= slot_lanes(
+              cmd.unload[u].phase,
+              cmd.unload[u].has_next,
+              slot_first[cmd.unload[u].bank],
+              slot_last[cmd.unload[u].bank],
+              int'(shadow_plen[cmd.unload[u].bank])
+          );
+        end else begin
+          lanes_stage[1][u*W+:W] <= '0;
+        end
+      end
+      lanes_known[1] <= !$isunknown(cmd.unload) && &shadow_known;
+      for (int unsigned s = 2; s <= UNL_LAT; s++) begin
+        lanes_stage[s] <= lanes_stage[s-1];
+        lanes_known[s] <= lanes_known[s-1];
+      end
+    end
+  end
+
+  a_reply_own_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lanes_known[UNL_LAT] |-> reply.own == lanes_stage[UNL_LAT]);
+  a_reply_inside_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lanes_known[UNL_LAT] |-> (reply.data & ~lanes_stage[UNL_LAT]) == '0);
+
+  // --------------------------------------------------------------------------
+  // Unknown values
+  // --------------------------------------------------------------------------
+
+  // A window entry is marked when its shift had an unknown scan_out on a
+  // chain that the shift's X-mask does not take out. Only a reply that reads
+  // a marked entry may carry an unknown value.
+  localparam int unsigned ENTRIES = SW_WINDOW;
+
+  logic    [       CHAINS-1:0]      unknown_scan_out;
+  logic    [       CHAINS-1:0]      unmasked_unknown;
+  logic    [      ENTRY_W-1:0]      shadow_entry         [3:1];
+  logic    [      ENTRIES-1:0]      entry_unknown;
+  unload_t [        CMD_LAT:1][1:0] unload_stage;
+  logic    [UNL_LAT:CMD_LAT+1][1:0] reply_may_be_unknown;
 
   always_comb begin
     for (int unsigned c = 0; c < CHAINS; c++) begin
@@ -732,21 +892,49 @@ module sw_node #(
     end
   end
 
-  initial unmasked_unknown = 1'b0;
-  always @(posedge clk) begin
-    if (s3_shift && |(unknown_scan_out & ~(s3_compress ? nmap[s3_bank].xmask : '0))) begin
-      unmasked_unknown <= 1'b1;
+  assign unmasked_unknown = unknown_scan_out & ~(s3_compress ? stage_map[3].xmask : '0);
+
+  always_ff @(posedge clk) begin
+    shadow_entry[1] <= cmd.psn[ENTRY_W-1:0];
+    shadow_entry[2] <= shadow_entry[1];
+    shadow_entry[3] <= shadow_entry[2];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_unknown        <= '0;
+      unload_stage         <= '0;
+      reply_may_be_unknown <= '0;
+    end else begin
+      if (s3_shift) entry_unknown[shadow_entry[3]] <= |unmasked_unknown;
+      unload_stage[1] <= cmd.unload;
+      for (int unsigned s = 2; s <= CMD_LAT; s++) unload_stage[s] <= unload_stage[s-1];
+      for (int unsigned u = 0; u < 2; u++) begin
+        reply_may_be_unknown[CMD_LAT+1][u] <=
+            (unload_stage[CMD_LAT][u].shifted[0] &&
+             entry_unknown[unload_stage[CMD_LAT][u].psn[ENTRY_W-1:0]]) ||
+            (unload_stage[CMD_LAT][u].has_next && unload_stage[CMD_LAT][u].shifted[1] &&
+             entry_unknown[ENTRY_W'(unload_stage[CMD_LAT][u].psn + 1'b1)]);
+      end
+      for (int unsigned s = CMD_LAT + 2; s <= UNL_LAT; s++) begin
+        reply_may_be_unknown[s] <= reply_may_be_unknown[s-1];
+      end
     end
   end
 
   a_known_compressed_compare :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_shift && s3_compress && (unknown_scan_out & ~nmap[s3_bank].xmask) == '0 |->
-      !$isunknown(
+      s3_shift && s3_compress && unmasked_unknown == '0 |-> !$isunknown(
       {outputs, out_fail, fail}
   ));
-  a_known_reply :
-  assert property (@(posedge clk) disable iff (!rst_n) !unmasked_unknown |-> !$isunknown(reply));
+
+  for (genvar u = 0; u < 2; u++) begin : g_known_reply
+    a_known_reply :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !reply_may_be_unknown[UNL_LAT][u] |-> !$isunknown(
+        {reply.data[u*W+:W], reply.own[u*W+:W]}
+    ));
+  end
 `endif
 
 endmodule

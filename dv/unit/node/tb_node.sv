@@ -244,6 +244,31 @@ module tb_node;
     env.end_test();
   endtask
 
+  // Single-frame patterns of the two banks follow one another mostly without
+  // a capture, so a FIRST frame of one bank enters stage 0 while the last
+  // shifts of the other bank are still in flight. The X-masks of the banks
+  // take out different chains.
+  task automatic test_bank_switch();
+    env.begin_test("bank switch with compressed shifts in flight");
+    for (int n = 0; n < 4; n++) begin
+      env.random_compressed_bank(0, n % 2 == 1, env.random(1, 4));
+      env.random_compressed_bank(1, n < 2, env.random(1, 4));
+      for (int c = 0; c < CHAINS; c++) begin
+        env.nmap[0].xmask[c] = (c % 2 == n % 2);
+        env.nmap[1].xmask[c] = (c % 2 != n % 2);
+      end
+      env.ticks(2);
+      env.program_lengths(0, 1'b0);
+      start_traffic();
+      env.idle_percent = 0;
+      for (int p = 0; p < 16; p++) env.add_pattern(p % 2, 1, p % 4 == 3, -1, 10, -1);
+      env.idle_percent = 30;
+      stop_traffic();
+      env.check_registers();
+    end
+    env.end_test();
+  endtask
+
   // Compare mode in bank 0 and compressed compare in bank 1 alternate in one
   // node, so chain and output fails commit in turn and must count apart.
   task automatic test_count_kinds();
@@ -289,6 +314,34 @@ module tb_node;
       for (int c = 0; c < CHAINS; c++) env.core.unknown[c] = 1'b0;
       env.check_registers();
     end
+    env.end_test();
+  endtask
+
+  // One chain drives X. Compressed stream patterns of bank 0 leave it in, so
+  // its output and the replies that carry it are unknown in a four-state run.
+  // Compressed compare patterns of bank 1 then take it out, and their replies
+  // must be known again.
+  task automatic test_unknown_then_masked();
+    int x_chain;
+    int count;
+    env.begin_test("unknown chain left in, then taken out");
+    env.random_compressed_bank(0, 1'b0, env.random(2, 12));
+    env.random_compressed_bank(1, 1'b1, env.random(2, 12));
+    count = (env.nmap[0].count < env.nmap[1].count) ? int'(env.nmap[0].count) :
+        int'(env.nmap[1].count);
+    x_chain = env.random(0, count - 1);
+    env.nmap[0].xmask = '0;
+    env.nmap[1].xmask[x_chain] = 1'b1;
+    env.ticks(2);
+    env.program_lengths(0, 1'b0);
+    env.write_length(x_chain, int'(env.bank[0].patlen));
+    env.core.unknown[x_chain] = 1'b1;
+    start_traffic();
+    run_traffic(3, 3, 0, 0, 0, 0);
+    run_traffic(6, 3, 10, 0, 10, 1);
+    stop_traffic();
+    env.core.unknown[x_chain] = 1'b0;
+    env.check_registers();
     env.end_test();
   endtask
 
@@ -440,6 +493,60 @@ module tb_node;
     env.end_test();
   endtask
 
+  // Bank 1 commits a few chain fails in compare mode first. Every output of
+  // bank 0 then fails in each compressed compare pattern, well past 255, and
+  // the chain counts must not move.
+  task automatic test_out_saturation();
+    int unsigned value;
+    int          chain_counts [CHAINS];
+    int          fails_before;
+    env.begin_test("output fail count saturation");
+    env.reg_write(OFF_CTRL, 1);
+    env.set_bank(0, W, 1);
+    env.set_map(0, 1'b1, 1'b1, 2, 0);
+    env.nmap[0].compress = 1'b1;
+    env.nmap[0].channels = 4'd1;
+    env.nmap[0].qlog = 2'd1;
+    env.set_bank(1, W, 1);
+    env.set_map(1, 1'b1, 1'b1, 2, 0);
+    env.ticks(2);
+    env.write_length(0, 1);
+    env.write_length(1, 1);
+    start_traffic();
+    env.idle_percent = 0;
+    env.request_idle_percent = 0;
+    env.mask_percent = 100;
+    run_traffic(3, 1, 100, 0, 0, 1);
+    foreach (chain_counts[c]) chain_counts[c] = env.fail_count[c];
+    env.check(chain_counts[0] > 0 && chain_counts[0] < 255, "no chain count to hold");
+    run_traffic(300, 1, 100, 0, 0, 0);
+    stop_traffic();
+    env.check_registers();
+    env.check(env.out_fail_count[0] == 255 && env.out_fail_count[1] == 255,
+              "output counts did not saturate at 255");
+
+    // Further output fails leave both counts as they are
+    start_traffic();
+    fails_before = env.stat_fails;
+    run_traffic(8, 1, 100, 0, 0, 0);
+    env.check(env.stat_fails > fails_before, "no output fail after saturation");
+    env.mask_percent = 85;
+    env.idle_percent = 30;
+    env.request_idle_percent = 30;
+    stop_traffic();
+    env.check_registers();
+    for (int j = 0; j < 2; j++) begin
+      env.reg_read(OFF_OUT_FAIL_COUNT + 4 * j, value);
+      env.check(value == 255, $sformatf("OUT_FAIL_COUNT[%0d] %0d past saturation", j, value));
+    end
+    foreach (chain_counts[c]) begin
+      env.reg_read(OFF_FAIL_COUNT + 4 * c, value);
+      env.check(value == chain_counts[c], $sformatf(
+                "FAIL_COUNT[%0d] %0d moved from %0d", c, value, chain_counts[c]));
+    end
+    env.end_test();
+  endtask
+
   // PSN runs on by 2^16 - 8 packets, as it would over frames in a bank that
   // leaves this node out, so skipped packets reuse window entries of the same
   // index after the wrap.
@@ -531,13 +638,16 @@ module tb_node;
     test_traffic("mixed modes with overruns", 6, 1'b1, 1'b0, 8, 25, 10, 1'b0);
     test_compressed("compressed stream", 6, 1'b0, 0, 10, 10);
     test_compressed("compressed compare", 8, 1'b1, 10, 15, 10);
+    test_bank_switch();
     test_count_kinds();
     test_unknown_masked();
+    test_unknown_then_masked();
     test_phase_near_p();
     test_timeout();
     test_disabled_bank();
     test_log_and_clear();
     test_saturation();
+    test_out_saturation();
     test_skip_after_wrap();
     test_timeout_unload();
     test_wide_packets();

@@ -295,6 +295,7 @@ package tb_node_pkg;
     log_entry_t                        log_pending          [     $];
     vec_t                              resp_store[int];
     vec_t                              fail_store[int];
+    vec_t                              unknown_store[int];
     bit                                timeout_sticky;
     bit                                mirror               [CHAINS] [$];
     bit                                start_content        [CHAINS] [$];
@@ -418,6 +419,7 @@ package tb_node_pkg;
       log_pending.delete();
       resp_store.delete();
       fail_store.delete();
+      unknown_store.delete();
       timeout_sticky = 0;
       timeout_now = 0;
       issue_bank = 0;
@@ -544,12 +546,19 @@ package tb_node_pkg;
         expect_t           reply;
         logic    [2*W-1:0] data;
         logic    [2*W-1:0] own;
+        logic    [2*W-1:0] loose;
         reply = replies.pop_front();
         data  = '0;
         own   = '0;
-        for (int lane = 0; lane < reply.lanes; lane++) predict(reply.beat[lane], lane, data, own);
+        loose = '0;
+        for (int lane = 0; lane < reply.lanes; lane++) begin
+          predict(reply.beat[lane], lane, data, own, loose);
+        end
         check(vif.reply.own === own, $sformatf("reply own %h expected %h", vif.reply.own, own));
-        check(vif.reply.data === data, $sformatf(
+        // A lane that carries an unknown scan_out, from a chain that the X-mask
+        // leaves in, may hold any value, because a two-state run reads the
+        // unknown as a bit. Every other lane must match exactly.
+        check((vif.reply.data & ~loose) === (data & ~loose), $sformatf(
               "reply data %h expected %h (psn %0d phase %0d next %b)",
               vif.reply.data,
               data,
@@ -604,12 +613,15 @@ package tb_node_pkg;
       if (record.shift) begin
         vec_t resp;
         vec_t fail;
+        vec_t unknown;
         resp = '0;
         fail = '0;
+        unknown = '0;
         if (!record.seen) error($sformatf("shift of psn %0d never seen", record.psn));
         for (int c = 0; c < int'(nmap[record.bank].count); c++) begin
           if (record.index < len[c]) begin
             resp[c] = record.scan_out[c];
+            unknown[c] = core.unknown[c];
             fail[c] = unload_valid && nmap[record.bank].compare && record.mask[c] &&
                 (resp[c] != record.expected[c]);
           end
@@ -617,24 +629,38 @@ package tb_node_pkg;
         if (record.compress) begin
           out_t outputs;
           out_t out_fail;
+          out_t out_unknown;
           vec_t image;
+          vec_t image_unknown;
           int   m;
+          int   q;
           m = int'(nmap[record.bank].channels);
+          q = 1 << nmap[record.bank].qlog;
           outputs = compact(record.bank, resp);
           out_fail = '0;
+          out_unknown = '0;
           image = '0;
-          for (int j = 0; j < (1 << nmap[record.bank].qlog); j++) begin
+          image_unknown = '0;
+          for (int c = 0; c < CHAINS; c++) begin
+            if (unknown[c] && !nmap[record.bank].xmask[c]) out_unknown[c%q] = 1'b1;
+          end
+          for (int j = 0; j < q; j++) begin
             out_fail[j] = unload_valid && nmap[record.bank].compare && record.mask[j] &&
                 (outputs[j] != record.expected[j]);
+            if (out_unknown[j] && unload_valid && nmap[record.bank].compare && record.mask[j])
+              error($sformatf("output %0d of psn %0d is unknown and compared", j, record.psn));
             if (nmap[record.bank].compare) begin
               image[m+2*j]   = outputs[j];
               image[m+2*j+1] = out_fail[j];
+              image_unknown[m+2*j] = out_unknown[j];
             end else begin
               image[j] = outputs[j];
+              image_unknown[j] = out_unknown[j];
             end
           end
           resp_store[record.psn] = image;
           fail_store[record.psn] = '0;
+          unknown_store[record.psn] = image_unknown;
           out_pending |= out_fail;
           if (out_fail != '0) begin
             stat_fails++;
@@ -648,8 +674,11 @@ package tb_node_pkg;
             end
           end
         end else begin
+          if (unload_valid && nmap[record.bank].compare && (unknown & record.mask) != '0)
+            error($sformatf("unknown response of psn %0d compared", record.psn));
           resp_store[record.psn] = resp;
           fail_store[record.psn] = fail;
+          unknown_store[record.psn] = unknown;
           pending |= fail;
           if (fail != '0) begin
             stat_fails++;
@@ -887,7 +916,8 @@ package tb_node_pkg;
       vif.cmd.unload[lane] = unload;
     endfunction
 
-    function void predict(beat_t beat, int lane, ref logic [2*W-1:0] data, ref logic [2*W-1:0] own);
+    function void predict(beat_t beat, int lane, ref logic [2*W-1:0] data, ref logic [2*W-1:0] own,
+                          ref logic [2*W-1:0] loose);
       int plen;
       int offset;
       int width;
@@ -912,6 +942,8 @@ package tb_node_pkg;
         own[lane*W+j] = 1'b1;
         data[lane*W+j] = shifted.exists(psn) &&
             response_bit(psn, slot_bit, nmap[beat.bank].compare && !nmap[beat.bank].compress);
+        loose[lane*W+j] = shifted.exists(psn) &&
+            unknown_bit(psn, slot_bit, nmap[beat.bank].compare && !nmap[beat.bank].compress);
       end
     endfunction
 
@@ -923,6 +955,13 @@ package tb_node_pkg;
         1: return fail_store[psn][slot_bit/3];
         default: return 0;
       endcase
+    endfunction
+
+    // Returned slot bit that carries an unknown scan_out
+    function bit unknown_bit(int psn, int slot_bit, bit compare);
+      if (!unknown_store.exists(psn)) return 0;
+      if (!compare) return unknown_store[psn][slot_bit];
+      return (slot_bit % 3 == 0) && unknown_store[psn][slot_bit/3];
     endfunction
 
     // ------------------------------------------------------------------------

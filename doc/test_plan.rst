@@ -48,6 +48,11 @@ for each build unless the table says otherwise.
      - ``tb_node``
      - ``sw_node``, ``sw_node_capture``, ``sw_node_cmp``, ``sw_node_regs``,
        ``sw_node_resp``, ``sw_node_decomp``, ``sw_node_compact``
+   * - ``node_xmask``
+     - ``tb_node``
+     - The same in four states. A chain that drives X reaches the replies
+       where the X-mask leaves it in, and must not where the mask takes it
+       out
    * - ``compress``
      - ``tb_compress``
      - ``sw_node_decomp``, ``sw_node_compact``
@@ -1067,6 +1072,95 @@ against the other rules, the four-bit error fields and the X-mask register
 rules. The bounded proof ``node_modes`` in ``make formal`` shows that two
 nodes whose maps differ only in their mode fields shift and raise
 ``capture_req`` in the same cycles (``formal/README.rst``, section 5).
+
+2.7 Node Assertions
+-------------------
+
+The node checks its slot and its compressed modes with assertions that hold
+a model of their own next to the design, so that a fault in the logic they
+watch cannot also hide it. The table gives these assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Check
+   * - ``a_map_end``
+     - The map end and next end registers of each bank equal OFFSET + S and
+       OFFSET + S + P, with S worked out from the map entry by mode
+       (section 4.4 of the Interface Specification)
+   * - ``a_reply_own_lanes``
+     - The owned lanes of each reply equal the lanes of its unload beat that
+       fall in the slot of this packet or, with ``has_next``, of the next
+       one, from the same map model
+   * - ``a_reply_inside_slot``, ``a_reply_inside_own``
+     - No reply data bit lies outside those lanes, or outside the lanes
+       that the reply marks as owned
+   * - ``a_xmask_of_shift_bank``
+     - A compressed shift at the compare stage uses the X-mask of the bank
+       that its command named, carried from stage 0 with the shift
+   * - ``a_ring_with_compressed_shift``
+     - The ring state changes only in the cycle of a shift to the core in a
+       mode that the command's bank makes compressed
+   * - ``a_known_reply``
+     - A reply half is known unless it reads a window entry written by a
+       shift with an unknown ``scan_out`` on a chain that the X-mask left
+       in. Entries are marked and cleared per write, so the check holds
+       again once such chains are masked
+   * - ``a_known_compressed_compare``
+     - A compressed shift whose unknown chains are all masked gives known
+       outputs and fails
+
+Each of these was made to fire by a planted fault. The faults are
+deliberate test bugs, applied one at a time to a copy of the RTL in the
+build folder and never to the product, and each copy ran the node unit runs
+of ``dv/unit.list`` with their own command and seed. The table gives the
+fault, the runs and the assertions that fired. Every run in the table
+failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 20 44
+
+   * - Planted fault (deliberate test bug)
+     - Runs
+     - Fired
+   * - Compressed compare slot one bit wider (m + 2q + 1)
+     - ``node_small``, ``node_large``
+     - ``a_map_end``, ``a_reply_own_lanes``
+   * - Owned lanes up to and including the upper bound
+     - ``node_small``, ``node_large``
+     - ``a_reply_own_lanes``, ``a_reply_latency``, ``a_disjoint_parts``
+   * - Next packet's lanes owned without ``has_next``
+     - ``node_small``, ``node_large``
+     - ``a_reply_own_lanes``, ``a_reply_inside_slot``,
+       ``a_shifted_next_valid``
+   * - Reply data not masked by the owned lanes
+     - ``node_small``, ``node_large``
+     - ``a_reply_inside_slot``, ``a_reply_inside_own``
+   * - Compactor X-mask taken with the stage 0 bank
+     - ``node_small``, ``node_large``
+     - ``a_xmask_of_shift_bank``
+   * - Ring advanced at every shift, in every mode
+     - ``node_small``, ``node_large``
+     - ``a_ring_with_compressed_shift``. The testbench itself passed,
+       because the first shift of each compressed pattern clears the ring
+   * - Ring advanced at every compressed beat
+     - ``node_small``, ``node_large``
+     - ``a_ring_with_compressed_shift``
+   * - Compactor masks with an XOR, which passes X from a masked chain
+     - ``node_xmask_small``, ``node_xmask_large``
+     - ``a_known_reply``, ``a_known_compressed_compare``,
+       ``a_known_outputs``. ``a_known_reply`` fired in the masked patterns
+       that follow the unmasked ones, where the former check, which stopped
+       at the first unmasked unknown, did not
+
+The node testbench also drives both output fail counts of a compressed
+compare node with q = 2 to 255 and on past it, while two chain counts hold
+the small values of a few compare-mode patterns. Its check failed on both
+builds for an output count that wraps and for output fails that count in
+the chain counts.
 
 3 Cover Points
 ==============

@@ -1206,6 +1206,13 @@ the small values of a few compare-mode patterns. Its check failed on both
 builds for an output count that wraps and for output fails that count in
 the chain counts.
 
+At the top level, the same kind of fault, with the compactor's X-mask taken
+with the bank of the command at stage 0 instead of the stage 3 bank, was
+applied to a copy and run with ``compress_switch`` on the large build. The
+run failed with egress payload, CRC and fail log mismatches against the
+model (41 errors), where the compression tests that do not switch banks
+with shifts in flight pass on such a fault.
+
 3 Cover Points
 ==============
 

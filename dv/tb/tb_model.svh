@@ -200,7 +200,6 @@ class tb_model;
   bit pattern_clean;
   int pattern_length;
   int pattern_sources[$];
-  int shift_index;
   int shift_serial;
   int capture_serial;
 
@@ -218,6 +217,9 @@ class tb_model;
   bit out_counted[NODES][CH_MAX];
   tb_log_entry_t fail_log[NODES][$];
   bit [RING_BITS-1:0] ring[NODES];
+  // Shift index k of each node, restarted at a delivered FIRST frame and advanced by its own
+  // shifts only, so it departs from the packet number where a node sat out frames of a bank
+  int shift_index[NODES];
 
   // Results
   int counter[CNT_NUM];
@@ -386,12 +388,12 @@ class tb_model;
     cut_cycle = -1;
     cut_fill = 0;
     pattern_open = 0;
-    shift_index  = 0;
     seq_window   = 8;
     for (int n = 0; n < NODES; n++) begin
       unload[n] = 0;
       timeout_flag[n] = 0;
       ring[n] = '0;
+      shift_index[n] = 0;
       shift_total[n] = 0;
       clear_node(n);
       for (int c = 0; c < CHAINS; c++) chain_length[n][c] = 0;
@@ -960,14 +962,15 @@ class tb_model;
 
     // Ring and phase shifter
     for (int i = 0; i < m && i < CH_MAX; i++) inputs[i] = bits_in[slot+i];
-    ring[node] = ring_next(ring[node], shift_index == 0, inputs, m);
+    ring[node] = ring_next(ring[node], shift_index[node] == 0, inputs, m);
     for (int c = 0; c < cfg.count[node] && c < CHAINS; c++)
-    if (shift_index >= length - chain_length[node][c]) scan_in[c] = ring_phase(ring[node], c);
+    if (shift_index[node] >= length - chain_length[node][c])
+      scan_in[c] = ring_phase(ring[node], c);
 
     // Compactor
     for (int c = 0; c < cfg.count[node] && c < CHAINS; c++) begin
       bit response = (chain[node][c].size() > 0) ? chain[node][c][$] : 1'b0;
-      if (cfg.xmask[node][c] || shift_index >= chain_length[node][c]) continue;
+      if (cfg.xmask[node][c] || shift_index[node] >= chain_length[node][c]) continue;
       compacted[c%q] ^= response;
     end
 
@@ -1028,10 +1031,10 @@ class tb_model;
       open_pattern(frame, 1);
       for (int n = 0; n < NODES; n++) begin
         pattern_number[n] = (pattern_number[n] + 1) % 65536;
+        shift_index[n] = 0;
         for (int c = 0; c < CHAINS; c++) counted[n][c] = 0;
         for (int j = 0; j < CH_MAX; j++) out_counted[n][j] = 0;
       end
-      shift_index = 0;
     end
     if (pattern_open) pattern_sources.push_back(frame.source);
     length = pattern_open ? pattern_length : cfg.pattern_length;
@@ -1056,19 +1059,19 @@ class tb_model;
           for (int c = 0; c < CHAINS; c++) begin
             int chain_len = chain_length[n][c];
             bit response = (chain[n][c].size() > 0) ? chain[n][c][$] : 1'b0;
-            bit returned = (shift_index < chain_len) ? response : 1'b0;
+            bit returned = (shift_index[n] < chain_len) ? response : 1'b0;
             if (c < cfg.count[n]) begin
               if (cfg.compare[n]) begin
                 bit expected = bits_in[slot+3*c+1];
                 bit mask = bits_in[slot+3*c+2];
-                bit fail = unload[n] && shift_index < chain_len && mask && response != expected;
-                scan_in[c] = (shift_index >= length - chain_len) ? bits_in[slot+3*c] : 1'b0;
+                bit fail = unload[n] && shift_index[n] < chain_len && mask && response != expected;
+                scan_in[c] = (shift_index[n] >= length - chain_len) ? bits_in[slot+3*c] : 1'b0;
                 bits_out[slot+3*c] = returned;
                 bits_out[slot+3*c+1] = fail;
                 bits_out[slot+3*c+2] = 0;
                 fails[c] = fail;
               end else begin
-                scan_in[c] = (shift_index >= length - chain_len) ? bits_in[slot+c] : 1'b0;
+                scan_in[c] = (shift_index[n] >= length - chain_len) ? bits_in[slot+c] : 1'b0;
                 bits_out[slot+c] = returned;
               end
             end
@@ -1081,13 +1084,13 @@ class tb_model;
         if (fails != 0) begin
           tb_log_entry_t entry;
           entry.pattern = pattern_number[n];
-          entry.shift   = shift_index % 65536;
+          entry.shift   = shift_index[n] % 65536;
           entry.vector  = fails;
           entry.outputs = cfg.compress[n];
           pending[n].push_back(entry);
         end
+        shift_index[n]++;
       end
-      shift_index++;
       shift_serial++;
     end
 

@@ -1001,16 +1001,24 @@ a frame counts in no global counter and raises no interrupt.
 The reference model holds its own ring generator and compactor per node,
 written from section 8.6 of the Interface Specification with the tables
 typed from the specification. The ring changes only at a shift of its node
-in a compressed mode. The model returns the slot bits of section 4.4 in
+in a compressed mode. Every node keeps its own shift index k in the model,
+in all four modes. It restarts at each delivered FIRST frame and advances
+only at the node's own shifts, and it sets the chain loading, the returned
+responses, the fails, the ring clear and the shift index of log entries. A
+node that was not enabled in the frames since the last FIRST frame therefore
+shifts an orphan frame of another bank from k = 0, while a node enabled in
+them continues its count. The model returns the slot bits of section 4.4 in
 every mode, keeps output fails pending per frame and commits them with the
-frame's verdict like chain fails, counts them in their own counters and
-logs them with OUTPUTS set. The register check reads OUT_FAIL_COUNT and the
+frame's verdict like chain fails, counts them in their own counters and logs
+them with OUTPUTS set. The register check reads OUT_FAIL_COUNT and the
 LOG_KIND past the last entry only for nodes that were compressed in some
 bank, so that other runs make few extra reads. The scoreboard checks every
 egress frame bit by bit, and each core's shift count before every capture
 request.
 
-Each test runs on both builds with seed 1. The table gives the tests.
+Each test runs on both builds with seed 1. ``compress_random`` also runs
+with seed 2 on the small build, whose traffic holds such an orphan frame
+after a lost FIRST frame. The table gives the tests.
 
 .. list-table::
    :header-rows: 1

@@ -742,7 +742,7 @@ COVER_FLAGS := --binary --timing --assert --timescale 1ns/1ps \
 # Model options per build
 # The large model keeps its loops as loops and is compiled at -O0. Unrolled
 # and at the default -Os its C++ compiled far too slowly to fit the coverage
-# run. It runs only three tests, so its build costs more than its runs, and
+# run. It runs only four tests, so its build costs more than its runs, and
 # -O0 took less than half the CPU time of -O1 to build while its runs wrote
 # the same coverage data. Its C++ files are gathered into 16 groups rather
 # than one per build job. With one group per job the largest, of construction

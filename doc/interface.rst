@@ -718,7 +718,9 @@ chain's load ends on the last shift. A node counts k itself. It sets k to
 zero at its first shift after it takes a FIRST frame, and adds one at every
 shift it makes. Packets that an overrun skips are not shifted and do not
 advance k, and frames that the node does not take (adopted frames) neither
-restart nor advance it. A node that is not enabled in the bank of the
+restart nor advance it. A provisional FIRST frame that later fails its CRC
+is taken, so it restarts k, although the pattern tracker ignores its flags
+(section 7.1). A node that is not enabled in the bank of the
 frames since the last FIRST frame makes no shift in them and keeps k at
 zero. Where this count departs from the packet number, the frame belongs to
 an unclean pattern or to no pattern (section 7.1) and never leads to a

@@ -178,7 +178,7 @@ wide when CH_MAX is 1) or on the landed commit (`.ci/run`).
 | Small build synthesis at the slow corner | 259,150 cells, 48,328 flops, 18 SRAM macros, worst `clk` setup slack -0.032 ns (two framer endpoints, 4.640 ns without wires), `tck` 9.754 ns | 0 ns or more (missed, known issue 1) | `make synth-small` |
 | Large build synthesis at the slow corner | 2,555,348 cells, 445,318 flops, 18 SRAM macros, worst `clk` setup slack -0.258 ns (nine endpoints of one BIST group, 4.704 ns without wires), `tck` 9.751 ns; 0.070 ns on commit 2d99bb4 | 0 ns or more (missed, known issue 1) | `make synth-large` |
 | Scan node cells, large build (48 nodes) | 2,171,995 with scan compression, from 2,075,978 in release 1.0 (4.6 % more) | at most 10 % more | `make synth-large` |
-| RTL line and branch coverage, both builds merged | 97.9 % of lines, 97.7 % of branches after exclusions, 59 of 60 cover points hit and `c_compress_masked_x` listed as unreachable in two states (known issue 44), on every small-build top-level run and four large-build runs (the runs left out are listed with their reason in `dv/coverage/not_run`) | 90 % each, every cover point | `make coverage` |
+| RTL line and branch coverage, both builds merged | 97.9 % of lines, 97.7 % of branches after exclusions, 59 of 60 cover points hit and `c_compress_masked_x` listed as unreachable in two states (known issue 43), on every small-build top-level run and four large-build runs (the runs left out are listed with their reason in `dv/coverage/not_run`) | 90 % each, every cover point | `make coverage` |
 | Mutants (34 rows: 30 drawn at the release and 4 on the compression lines) | 28 killed, 4 proved equivalent, 2 waived | every mutant killed or proved, at most 2 waived | `make mutants` |
 | Gate-level test `basic`, small-build netlist of the `small` layout run | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
 | Control outputs after reset from X, small-build netlist of the `small` layout run | none unknown, with either reset released first | every control output known | `make gate` |
@@ -303,7 +303,11 @@ check, or a weakness found by a probe or by reasoning.
    runs, and large-build runs are 113 of the 249 runs of `make test`. The
    large build simulates at about 200 `clk` cycles per second, so its
    top-level tests hold most of the time, and no run may be dropped from
-   `make test`.
+   `make test`. The simulator compiles the design again for every run, about
+   14 % of a large-build top-level run and 30 % of a small-build one, and
+   neither its compile cache nor its batch mode can share that compile
+   among runs that start from random two-state values, which are all but
+   four runs of `make test` (tools datasheet, section 3).
 10. The cover point `c_record_queue_full` is reached only on the large build
     (`record_queue_overflow`), whose full record queue the small build's
     stimulus cannot reach (item 5).
@@ -336,10 +340,7 @@ check, or a weakness found by a probe or by reasoning.
     by reasoning, without a proof.
 17. The large-build campaign's worst relock distance equals the two-frame
     limit (2.00 frame lengths, `make campaign`).
-18. The specification does not say whether packets skipped by an overrun
-    advance the shift index of the later frames of the same pattern. The
-    design and the reference model count only the shifts made.
-19. The reference model opens a pattern for a FIRST provisional frame when
+18. The reference model opens a pattern for a FIRST provisional frame when
     it is accepted, and a failed verdict leaves that pattern open and
     unclean, where section 7.1 of the interface specification ignores the
     failed frame's FIRST flag. The design does the same (`held_forged`). The
@@ -351,45 +352,48 @@ check, or a weakness found by a probe or by reasoning.
     second tracker's boundary cannot be seen at the ports, because the hunt
     from the same beat takes a refused candidate again in the same cycle
     (`held_bank_rule`).
-20. The testbench leaves 32 idle beats after a LAST frame in the older
-    tests, where the specification's T_W is 40. The `resp_*` tests leave 40.
-21. After `rst_n` both banks are invalid, so a frame in the first accepted
+19. The older top-level tests leave 32 idle beats after a LAST frame, below
+    the T_W of 40 that section 8.5 of the interface specification asks for
+    where P < 3W/2 or frames are shorter than 256 beats. They pass, but
+    outside the figure that the specification promises. The `resp_*` and
+    compression tests leave 40.
+20. After `rst_n` both banks are invalid, so a frame in the first accepted
     cycle can only be refused, and dropped beats at the two release edges
     cannot be seen at the top level.
-22. The top-level memory tests put random fault maps only on memories with 2
+21. The top-level memory tests put random fault maps only on memories with 2
     and 4 column groups. Memories with 8 column groups get one sparse map
     per group in `mem_march`. A run's operations are checked through access
     counts, word contents and read counts, not cycle by cycle, and the
     memory reference model shares the testbench memory model's address and
     fault functions.
-23. Verilator misjudges a zero repetition before a delay in an assertion
+22. Verilator misjudges a zero repetition before a delay in an assertion
     (`(!x) [*0:1] ##1 y`) and fired on a correct design, so the BIRA
     assertions use fixed delays.
-24. The simulator once stopped a top-level run (`reset_mid_frame`, large
+23. The simulator once stopped a top-level run (`reset_mid_frame`, large
     build) with an internal fault and ran into the wall-clock limit. A rerun
     of the same run passed.
-25. Gate-level simulation (`make gate`) runs one top-level test (`basic`,
+24. Gate-level simulation (`make gate`) runs one top-level test (`basic`,
     seed 1) at zero delay on the small build. The assertions inside the RTL
     modules are removed by synthesis and do not run there.
-26. The reset test from X holds every input idle and known and checks the
+25. The reset test from X holds every input idle and known and checks the
     control outputs only, for 4,000 `clk` cycles after release.
-27. With two clocks the equivalence check runs with its control rule off, so
+26. With two clocks the equivalence check runs with its control rule off, so
     glitches on clocks and resets and clock crossings are not checked. Every
     proof is one-way (each power-up of the netlist acts as one of the RTL),
     with registers free rather than paired (`make equiv`).
-28. The register race tests (`bank_write_at_accept`, `clear_with_commit`)
+27. The register race tests (`bank_write_at_accept`, `clear_with_commit`)
     sweep a write over a fixed range of cycles around the event, and a clear
     that lands ahead of a frame's compare can only be told from one that
     lands after it by the order of the outcomes over the sweep.
-29. Synthesis estimates every wire from the area of the whole top, which
+28. Synthesis estimates every wire from the area of the whole top, which
     makes its setup figures pessimistic for a large top: the small build has
     -0.032 ns of slack with that estimate and 4.640 ns without wires
     (`make synth-small`), and the routed `small` run of `make pnr` has
     4.146 ns at the slow corner. The layout's timer and synthesis were seen to
     time one path of the same netlist 5.5 ns apart.
-30. The router's DRC report holds at most 20,000 violations, so `make pnr`
+29. The router's DRC report holds at most 20,000 violations, so `make pnr`
     counts no more than that in a run.
-31. With frames of one 64-bit packet, 14 cycles of noise that forge two
+30. With frames of one 64-bit packet, 14 cycles of noise that forge two
     overlapping sync words and headers, followed by a false sync at the end
     of the next tester frame's payload, keep lock away past two frame
     lengths (`make -C formal task-framer_relock-payload_noise` fails at step
@@ -401,7 +405,7 @@ check, or a weakness found by a probe or by reasoning.
     holding the frame that the second tracker passes, and `held_forged`
     relocks within 1.60 (large) and 1.65 (small) frame lengths (`make
     test`).
-32. The framer adopts a frame at a failed provisional verdict only while its
+31. The framer adopts a frame at a failed provisional verdict only while its
     delay line has made up the delay of earlier adoptions (design document,
     section 3.1). The line takes out two adjacent gaps in one cycle, so
     after an adoption it can need more idle cycles or hunting beats than
@@ -411,21 +415,21 @@ check, or a weakness found by a probe or by reasoning.
     rule, the top-level reference model adopts every held frame, and no
     top-level test repeats adoptions back to back (`framer_stress_small` and
     `framer_stress_large` do, in the unit testbench).
-33. The held-frame tests check one moment inside a hold and one after the
+32. The held-frame tests check one moment inside a hold and one after the
     verdict for the bank in use (`held_bank_write`), and `held_window` spans
     four frames rather than a missing count that would wrap past 256. The
     assertion `a_adopted_miss_in_window` in the framer would fire falsely if
     software lowered SEQ_WINDOW while an adopted frame runs, which no test
     does.
-34. In simulation a reset synchronizer whose last flop starts released,
+33. In simulation a reset synchronizer whose last flop starts released,
     behind a reset input held low from time 0 with no falling edge, resets
     its domain only at the first clock edge. The testbenches drive a falling
     edge at 1 ns, so they are not affected.
-35. The egress replay queue uses the sequencer's queue with two heads, whose
+34. The egress replay queue uses the sequencer's queue with two heads, whose
     eight-entry head buffer cost the large-build egress 224 cells and 0.073
     ns of setup slack over its former two FIFO banks, while the sequencer
     lost 461 cells (`make synth-unit`, unit runs).
-36. The pin give-up tests (`pin_*`) read ACTIVE by polling the source's
+35. The pin give-up tests (`pin_*`) read ACTIVE by polling the source's
     STATUS, so the bound of F + 12 cycles after the give-up is checked to
     within the two to three cycles of an APB read. Where PIN_TIMEOUT is
     below 8, a beat six cycles into the wait shows that the limit is 8 and
@@ -433,7 +437,7 @@ check, or a weakness found by a probe or by reasoning.
     the source's wait count and the framer's state at the pulse are not seen
     at the ports. Each test instead checks that the reference model's framer
     held the state that its stimulus aims at.
-37. On the 8-bit bus a sync word and a header take 8 beats, and only beats
+36. On the 8-bit bus a sync word and a header take 8 beats, and only beats
     inside a frame restart the pin wait count (interface specification,
     section 16.5). At a limit of 8 to about 12 a run that waits therefore
     gives up pins that send frames back to back, at the header of the next
@@ -442,21 +446,21 @@ check, or a weakness found by a probe or by reasoning.
     header as a cut frame or as a header not yet checked is not settled by
     the specification, and no test drives the case (`pin_cut_short` starts
     its run inside a frame to avoid it).
-38. The header check ends four cycles after a header's last beat, so the
+37. The header check ends four cycles after a header's last beat, so the
     source learns only at the header's accept that the beats behind it fall
     inside a frame (interface specification, section 16.8,
     `pins_framed_late`). Pins can therefore be given up up to three cycles
     before those beats are known to be inside a frame. This needs a wait
     with no beat inside a frame for the whole limit, as on the 8-bit bus at
-    a limit of 8 to 11 with frames back to back (item 37), and no test
+    a limit of 8 to 11 with frames back to back (item 36), and no test
     drives it.
-39. The framer decides a pin cut once its candidate pipeline is empty, so a
+38. The framer decides a pin cut once its candidate pipeline is empty, so a
     pin beat taken in the four cycles before the pulse delays the fill by up
     to five cycles. The takeover bound of F + 12 cycles (interface
     specification, section 16.5) held in the runs that measure it
     (`src_small`, `src_large`, SOURCE_PIN_CUT), but none of them has a frame
     whose header is accepted during that wait.
-40. The framer change that applies the adoption waiver from one flag latched
+39. The framer change that applies the adoption waiver from one flag latched
     at the adoption was not proved equal to the framer before it: the
     equivalence check of the unit ended with no answer (exit 2), because the
     stored records no longer pair with the former registers. The split
@@ -464,57 +468,59 @@ check, or a weakness found by a probe or by reasoning.
     (`make equiv` of `sw_framer` against the former netlist). The framer
     unit benches, the top-level tests and the relock proofs pass on the
     change.
-41. The coverage runs leave out the unit benches and the large-build runs of
+40. The coverage runs leave out the unit benches and the large-build runs of
     tests that also run on the small build (`dv/coverage/not_run`), so a
     line that only a unit bench or only the large build reaches can lose its
     coverage unnoticed while the totals stay above 90 %.
-42. The slot bit proof (`make formal`, `slot_bits`) assumes uncompressed
+41. The slot bit proof (`make formal`, `slot_bits`) assumes uncompressed
     maps, because its accounting models the stream and compare slot layouts
     only. The slot assembly is the same in every mode, and the compressed
     slot bits are checked against the reference model in the top-level
     `compress_*` tests, but not proved.
-43. The mode proof `node_modes` (`make formal`) is bounded. It reaches
+42. The mode proof `node_modes` (`make formal`) is bounded. It reaches
     depth 200 with four chains and a CH_MAX of 1 and depth 150 with eight
     chains and a CH_MAX of 2, with P of 8 to 16 and L of 1 to 3. It leaves
     out chain lengths, the configuration bus, unload-only commands, skipped
     packets and the command tree, and it covers the cycles of `shift` and
     `capture_req` only.
-44. The cover point `c_compress_masked_x` (a masked chain with an unknown
+43. The cover point `c_compress_masked_x` (a masked chain with an unknown
     `scan_out` in a compressed shift) cannot be hit in the coverage models,
     which hold two states (`dv/coverage/known_unhit`).
-    `compress_xmask_join` checks the case in the four-state simulator.
-45. `compress_capture` reaches a capture that follows the pattern's last
+    `compress_xmask_join` and the node unit runs `node_xmask_small` and
+    `node_xmask_large` check the case in the four-state simulator, and the
+    node's assertions on unknown values act only in those runs.
+44. `compress_capture` reaches a capture that follows the pattern's last
     shift directly only with LAST frames sent without the idle beats that
     the interface specification (section 8.5) asks for at P = W. With the
     idle beats kept, every capture waits for the frame's verdict. The test
     fails when no capture followed its last shift directly, which depends on
     the design's latencies rather than on a figure of the specification.
-46. Section 8.6 of the interface specification clears the ring at k = 0,
-    where k counts within a pattern. For frames outside a pattern (before
-    the first FIRST frame, or after an abandoned pattern) the design and the
-    reference model both continue the node's shift index, so the ring is not
-    cleared there. No test sends compressed frames outside a pattern.
-47. The node assertion `a_no_shift_in_ack` is stricter than section 8.3 for
+45. Each node counts its own shift index (interface specification, section
+    8.2), so after an overrun or an adopted frame, and for a node not
+    enabled in the frames since the last FIRST frame, the index departs from
+    the packet number and a compressed node clears its ring at its own
+    first shift. Only frames that lead to no capture are affected.
+    `compress_random` on the small build with seed 2 checks a node not
+    enabled in the earlier frames, but no top-level test checks a
+    compressed node's stimulus after an overrun that skips every packet of
+    a FIRST frame, or after a provisional FIRST frame that fails its CRC.
+46. The node assertion `a_no_shift_in_ack` is stricter than section 8.3 for
     cores that break A_MAX. It fires on a core that holds `capture_ack` past
     T_TO while the next capture command clears the timeout with a shift in
     flight. The testbench cores keep within A_MAX.
-48. The X-masks of both banks (C_MAX bits per node and bank) are held in the
+47. The X-masks of both banks (C_MAX bits per node and bank) are held in the
     slot scheduler and carried to the nodes. The scheduler grew from 23,298
     to 59,019 cells in the large build (`make synth-large`), and 6,144 of its
     flops hold X-mask bits.
-49. A compressed node with a chain count of zero still has a slot of
+48. A compressed node with a chain count of zero still has a slot of
     max(m, q) or m + 2q bits. A lower node that overlaps it therefore fails
     rule 5 before the node itself fails rule 3, where an uncompressed node
     without chains has an empty slot and overlaps nothing.
-50. The top-level reference model and its pattern builder share one ring
+49. The top-level reference model and its pattern builder share one ring
     and compactor implementation, so an error common to both would pass the
     top-level tests. The unit testbenches of the compressor (`compress`)
     and of the node (`node`) have copies of their own.
-51. The older top-level tests of item 20 leave 32 idle beats after a LAST
-    frame, below the T_W of 40 that section 8.5 asks for where P < 3W/2 or
-    frames are shorter than 256 beats. They pass, but outside the figure
-    that the specification promises. The compression tests leave 40.
-52. The sequencer's window room check by equality with stored PSNs is
+50. The sequencer's window room check by equality with stored PSNs is
     proved equal to the subtraction before it for the issue module alone,
     by k-induction on both builds (`make -C formal seq-room`, outside CI
     because it takes the former module from the repository's history). The
@@ -525,3 +531,7 @@ check, or a weakness found by a probe or by reasoning.
     no difference at a port, because the stored PSNs are new registers. The
     node's remaining pattern length change is proved equal to the node
     before it on both builds (`make equiv`, synthesis document, section 5).
+51. No test writes a bank register or commits a bank while its validation
+    runs, commits both banks in one write while one of them is refused, or
+    clears a node in the cycle in which it counts a FIRST frame (interface
+    specification, sections 5.3 and 9.3).

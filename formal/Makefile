@@ -23,9 +23,9 @@ framer_relock_CI    := cover
 framer_relock_COVER := cover cover_payload cover_crc
 framer_relock_DEEP  := full
 framer_relock_FAILS := payload_noise
-slot_bits_PROVE     := prove
+slot_bits_PROVE     := prove compress
 slot_bits_CI        :=
-slot_bits_COVER     := cover
+slot_bits_COVER     := cover cover_compress
 slot_bits_DEEP      :=
 slot_bits_FAILS     :=
 node_modes_PROVE    := prove wide
@@ -43,13 +43,13 @@ framer_relock_MODULES := sw_framer sw_frame_candidate sw_frame_tracker sw_frame_
 slot_bits_MODULES     := sw_node sw_node_capture sw_node_decomp sw_node_cmp sw_node_regs sw_node_resp
 node_modes_MODULES    := sw_node sw_node_capture sw_node_decomp sw_node_cmp sw_node_regs sw_node_resp
 
-.PHONY: all prove cover cover-ci deep sim crc-equiv clean FORCE
+.PHONY: all prove cover cover-ci deep sim crc-equiv ring-model clean FORCE
 
 tasks = $(foreach proof,$(PROOFS),$(addprefix task-$(proof)-,$($(proof)_$(1))))
 
 all: prove cover-ci sim
 
-prove:    crc-equiv $(call tasks,PROVE)
+prove:    crc-equiv ring-model $(call tasks,PROVE)
 cover-ci: $(call tasks,CI)
 cover:    $(call tasks,COVER)
 deep:     $(call tasks,DEEP)
@@ -98,6 +98,19 @@ crc-equiv: FORCE
 	echo "crc_equiv: $${result:-NO RESULT} on $${outputs:-no} outputs, exit $$rc, $$seconds s" | \
 	  tee $(OUT)/crc_equiv.result; \
 	[ $$rc -eq 0 ] && [ "$$result" = UNSATISFIABLE ] && [ "$$outputs" = 2 ]
+
+# The slot harness keeps its own ring tables, written from the interface
+# specification's tables. The check fails when the committed copy differs
+# from one made afresh.
+ring-model: FORCE
+	@mkdir -p $(OUT)
+	@python3 slot_bits/ring_model.py $(ROOT)/doc/ring_tables.rst $(OUT)/sw_ring_model.svh && \
+	if diff -q slot_bits/sw_ring_model.svh $(OUT)/sw_ring_model.svh > /dev/null; then \
+	  echo "ring_model: harness tables match the specification" | tee $(OUT)/ring_model.result; \
+	else \
+	  echo "ring_model: harness tables differ from the specification" | tee $(OUT)/ring_model.result; \
+	  exit 1; \
+	fi
 
 # ----------------------------------------------------------------------------
 # Simulation

@@ -1,6 +1,7 @@
 +incdir+rtl
++incdir+formal/slot_bits
 rtl/sw_pkg.sv
-formal/sw_build_pkg_formal.sv
+rtl/build/small/sw_build_pkg.sv
 rtl/common/sw_ram_1r1w.sv
 rtl/node/sw_node_decomp.sv
 rtl/node/sw_node_compact.sv

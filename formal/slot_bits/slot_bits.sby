@@ -3,21 +3,30 @@
 # ============================================================================
 
 [tasks]
-prove
-cover
+prove plain
+cover plain
+compress ring
+cover_compress ring
 
 [options]
 prove: mode bmc
 prove: depth 15
 cover: mode cover
 cover: depth 15
+compress: mode bmc
+compress: depth 15
+cover_compress: mode cover
+cover_compress: depth 15
 
 [engines]
 prove: smtbmc bitwuzla
 cover: smtbmc yices
+compress: smtbmc bitwuzla
+cover_compress: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top sw_slot_bits sw_pkg.sv sw_build_pkg_formal.sv sw_ram_1r1w.sv sw_node_decomp.sv sw_node_compact.sv sw_node_cmp.sv sw_node_regs.sv sw_node_resp.sv sw_node_capture.sv sw_node.sv sw_slot_bits.sv
+plain: read_slang -D FORMAL -D SYNTHESIS --top sw_slot_bits sw_pkg.sv sw_build_pkg_formal.sv sw_ram_1r1w.sv sw_node_decomp.sv sw_node_compact.sv sw_node_cmp.sv sw_node_regs.sv sw_node_resp.sv sw_node_capture.sv sw_node.sv sw_slot_bits.sv
+ring: read_slang -D FORMAL -D SYNTHESIS --top sw_slot_bits -G COMPRESSED=1 -G WATCH_SLOT=0 sw_pkg.sv sw_build_pkg_formal.sv sw_ram_1r1w.sv sw_node_decomp.sv sw_node_compact.sv sw_node_cmp.sv sw_node_regs.sv sw_node_resp.sv sw_node_capture.sv sw_node.sv sw_slot_bits.sv
 prep -top sw_slot_bits
 
 [files]
@@ -33,4 +42,5 @@ prep -top sw_slot_bits
 ../../rtl/node/sw_node_resp.sv
 ../../rtl/node/sw_node_capture.sv
 ../../rtl/node/sw_node.sv
+sw_ring_model.svh
 sw_slot_bits.sv

@@ -17,8 +17,11 @@ module sw_slot_bits #(
     parameter bit SPARSE_DATA = 1'b1,
     parameter int unsigned WATCH_W = 2,
     parameter int unsigned PICK_W = 2,
+    parameter bit WATCH_SLOT = 1'b1,
+    parameter bit COMPRESSED = 1'b0,
     localparam int unsigned W = CFG.bus_width,
     localparam int unsigned CHAINS = CFG.max_chains,
+    localparam int unsigned CH_MAX = CFG.max_channels,
     localparam int unsigned CHAIN_W = $clog2(CHAINS),
     localparam int unsigned LEN_W = sw_pkg::SW_CHAINLEN_W
 ) (
@@ -38,7 +41,8 @@ module sw_slot_bits #(
     input  logic                    pair_pick,
     input  logic      [    2*W-1:0] data_pick,
     input  core_rsp_t               core_rsp,
-    output logic                    checked
+    output logic                    checked,
+    output logic                    ring_checked
 );
 
   import sw_pkg::*;
@@ -266,13 +270,54 @@ module sw_slot_bits #(
   assign lane_this = watch_pos - SPAN_W'(phase);
   assign lane_next = SPAN_W'(plen) - SPAN_W'(phase) + watch_pos;
 
-  assign hit_this = send && (index_use == PAT_W'(watch_shift)) &&
+  assign hit_this = WATCH_SLOT && send && (index_use == PAT_W'(watch_shift)) &&
       (watch_pos >= SPAN_W'(phase)) && (lane_this < span);
-  assign hit_next = has_next && (index_use + 1'b1 == PAT_W'(watch_shift)) && (lane_next < span);
+  assign hit_next = WATCH_SLOT && has_next && (index_use + 1'b1 == PAT_W'(watch_shift)) &&
+      (lane_next < span);
   assign hit_bit = hit_this ? data[lane_this] : data[lane_next];
 
+  // --------------------------------------------------------------------------
+  // Channel bits
+  // --------------------------------------------------------------------------
+
+  // Channel i of a compressed frame is slot bit i of every packet. Without
+  // COMPRESSED the channel and ring logic is tied off for the solver.
+  logic                          compressed;
+  logic [CH_MAX-1:0]             channel_used;
+  logic [CH_MAX-1:0][SPAN_W-1:0] channel_pos;
+  logic [CH_MAX-1:0][SPAN_W-1:0] channel_lane_this;
+  logic [CH_MAX-1:0][SPAN_W-1:0] channel_lane_next;
+  logic [CH_MAX-1:0]             channel_hit_this;
+  logic [CH_MAX-1:0]             channel_hit_next;
+  logic [CH_MAX-1:0]             channel_this;
+  logic [CH_MAX-1:0]             channel_next;
+  logic [CH_MAX-1:0]             channel_q;
+
+  assign compressed = COMPRESSED && nmap[frame_bank].compress;
+
+  always_comb begin
+    for (int unsigned i = 0; i < CH_MAX; i++) begin
+      channel_used[i] = compressed && (4'(i) < nmap[frame_bank].channels);
+      channel_pos[i] = SPAN_W'(nmap[frame_bank].offset) + SPAN_W'(i);
+      channel_lane_this[i] = channel_pos[i] - SPAN_W'(phase);
+      channel_lane_next[i] = SPAN_W'(plen) - SPAN_W'(phase) + channel_pos[i];
+      channel_hit_this[i] = send && channel_used[i] && (channel_pos[i] >= SPAN_W'(phase)) &&
+          (channel_lane_this[i] < span);
+      channel_hit_next[i] = has_next && channel_used[i] && (channel_lane_next[i] < span);
+      channel_this[i] = channel_hit_this[i] ? data[channel_lane_this[i]] : channel_q[i];
+      channel_next[i] = channel_hit_next[i] && data[channel_lane_next[i]];
+    end
+  end
+
+  // A packet's channel bits are complete in the command that ends it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) channel_q <= '0;
+    else if (issue) channel_q <= ends ? channel_next : channel_this;
+  end
+
   // The node routes bits without looking at them, so in the proof every bit
-  // but the watched one is zero and a bit from any other place reads as zero
+  // but the watched one and the channel bits is zero, and a bit from any
+  // other place reads as zero
   always_comb begin
     if (!SPARSE_DATA) begin
       data = data_pick;
@@ -280,6 +325,10 @@ module sw_slot_bits #(
       data = '0;
       if (hit_this) data[lane_this] = data_pick[0];
       else if (hit_next) data[lane_next] = data_pick[0];
+      for (int unsigned i = 0; i < CH_MAX; i++) begin
+        if (channel_hit_this[i]) data[channel_lane_this[i]] = data_pick[1+i];
+        if (channel_hit_next[i]) data[channel_lane_next[i]] = data_pick[1+CH_MAX+i];
+      end
     end
   end
 
@@ -315,7 +364,8 @@ module sw_slot_bits #(
       ((PAT_W + 1)'(watch_shift) + (PAT_W + 1)'(watch_len) >=
        (PAT_W + 1)'(bank[frame_bank].patlen));
   assign expect_shift = ends && enabled;
-  assign expect_watch = expect_shift && (index_use == PAT_W'(watch_shift));
+  assign expect_watch = WATCH_SLOT && expect_shift && !compressed &&
+      (index_use == PAT_W'(watch_shift));
   assign expect_bit = chain_active && bit_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -335,6 +385,71 @@ module sw_slot_bits #(
   end
 
   assign checked = watch_line_q[1];
+
+  // --------------------------------------------------------------------------
+  // Ring model
+  // --------------------------------------------------------------------------
+
+  `include "sw_ring_model.svh"
+
+  localparam int unsigned RING_W = 32;
+
+  logic                         ring_shift;
+  logic [RING_W-1:0]            ring_q;
+  logic [RING_W-1:0]            ring_advanced;
+  logic [RING_W-1:0]            ring_base;
+  logic [RING_W-1:0]            ring_new;
+  logic [CHAINS-1:0]            ring_load;
+  logic [CHAINS-1:0]            ring_expect;
+  logic [       1:0]            ring_line_q;
+  logic [       1:0][CHAINS-1:0] ring_bits_line_q;
+
+  assign ring_shift = expect_shift && compressed;
+
+  // Multiply by x modulo x^32 + x^22 + x^2 + x + 1
+  always_comb begin
+    ring_advanced = {ring_q[RING_W-2:0], ring_q[RING_W-1]};
+    ring_advanced[1] ^= ring_q[RING_W-1];
+    ring_advanced[2] ^= ring_q[RING_W-1];
+    ring_advanced[22] ^= ring_q[RING_W-1];
+  end
+
+  assign ring_base = (index_use == '0) ? '0 : ring_advanced;
+
+  always_comb begin
+    ring_new = ring_base;
+    for (int unsigned i = 0; i < CH_MAX; i++) begin
+      if (channel_used[i]) begin
+        ring_new[MODEL_INJECT[i][0]] ^= channel_this[i];
+        ring_new[MODEL_INJECT[i][1]] ^= channel_this[i];
+      end
+    end
+  end
+
+  // Only the watched chain has a length, the others keep zero
+  always_comb begin
+    for (int unsigned c = 0; c < CHAINS; c++) begin
+      ring_load[c] = ((CHAIN_W + 1)'(c) < (CHAIN_W + 1)'(nmap[frame_bank].count)) &&
+          ((PAT_W + 1)'(index_use) + ((CHAIN_W'(c) == watch_chain) ? (PAT_W + 1)'(watch_len) : '0)
+           >= (PAT_W + 1)'(bank[frame_bank].patlen));
+      ring_expect[c] = ring_load[c] &&
+          (ring_new[MODEL_TAPS[c][0]] ^ ring_new[MODEL_TAPS[c][1]] ^ ring_new[MODEL_TAPS[c][2]]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_q           <= '0;
+      ring_line_q      <= '0;
+      ring_bits_line_q <= '0;
+    end else begin
+      if (ring_shift) ring_q <= ring_new;
+      ring_line_q      <= {ring_line_q[0], ring_shift};
+      ring_bits_line_q <= {ring_bits_line_q[0], ring_expect};
+    end
+  end
+
+  assign ring_checked = ring_line_q[1];
 
   // --------------------------------------------------------------------------
   // Properties
@@ -361,21 +476,40 @@ module sw_slot_bits #(
     end
   end
 
-  // Slot map rules 1, 3 and 4, with the proof's packet and pattern sizes.
-  // The bit accounting knows the stream and compare slot layouts only, so
-  // the compressed modes are left out.
+  // Slot widths of the mode table
+  logic [1:0][SPAN_W-1:0] slot_width;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      case ({nmap[b].compress, nmap[b].compare})
+        2'b01: slot_width[b] = SPAN_W'(3 * nmap[b].count);
+        2'b10:
+        slot_width[b] = (nmap[b].channels > (4'd1 << nmap[b].qlog)) ?
+            SPAN_W'(nmap[b].channels) : SPAN_W'(4'd1 << nmap[b].qlog);
+        2'b11: slot_width[b] = SPAN_W'(nmap[b].channels) + SPAN_W'(2 * (4'd1 << nmap[b].qlog));
+        default: slot_width[b] = SPAN_W'(nmap[b].count);
+      endcase
+    end
+  end
+
+  // Slot map rules 1, 3, 4, 7 and 8, with the proof's packet and pattern
+  // sizes. Without COMPRESSED the maps are uncompressed.
   always_comb begin
     assume (watch_len <= LEN_W'(LENGTH_MAX));
     for (int b = 0; b < 2; b++) begin
       assume (bank[b].plen >= PLEN_W'(W));
       assume (bank[b].plen <= PLEN_W'(PACKET_MAX));
       assume (bank[b].patlen <= PAT_W'(LENGTH_MAX));
-      // The slot accounting below covers the stream and compare layouts only
-      assume (!nmap[b].compress);
+      assume (COMPRESSED || !nmap[b].compress);
       assume (nmap[b].count >= 1);
       assume (nmap[b].count <= CHAINS);
-      assume (SPAN_W'(nmap[b].offset) + (nmap[b].compare ? SPAN_W'(3 * nmap[b].count) :
-          SPAN_W'(nmap[b].count)) <= SPAN_W'(bank[b].plen));
+      if (nmap[b].compress) begin
+        assume (nmap[b].channels >= 4'd1);
+        assume (nmap[b].channels <= 4'(CH_MAX));
+        assume ((4'd1 << nmap[b].qlog) <= 4'(CH_MAX));
+        assume (SPAN_W'(4'd1 << nmap[b].qlog) <= SPAN_W'(nmap[b].count));
+      end
+      assume (SPAN_W'(nmap[b].offset) + slot_width[b] <= SPAN_W'(bank[b].plen));
     end
   end
 
@@ -387,22 +521,79 @@ module sw_slot_bits #(
         a_slot_bit_arrived : assert (seen_line_q[1] || !need_line_q[1]);
         a_slot_bit : assert (core_req.scan_in[watch_chain] == bit_line_q[1]);
       end
-      c_pair_into_next_packet : cover (pair && ends_first && hit_next);
-      c_shift_in_later_frame :
-      cover (expect_watch && later_frame_q && !start && chain_active && watch_shift != 0);
-      c_compare_mode : cover (expect_watch && nmap[frame_bank].compare && chain_active);
+      if (ring_line_q[1]) begin
+        a_ring_scan_in : assert (core_req.scan_in == ring_bits_line_q[1]);
+      end
+    end
+  end
+
+  if (WATCH_SLOT) begin : g_watch_cover
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        c_pair_into_next_packet : cover (pair && ends_first && hit_next);
+        c_shift_in_later_frame :
+        cover (expect_watch && later_frame_q && !start && chain_active && watch_shift != 0);
+        c_compare_mode : cover (expect_watch && nmap[frame_bank].compare && chain_active);
+      end
+    end
+  end
+
+  // Set after an uncompressed shift, cleared by a compressed one
+  logic plain_since_ring_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) plain_since_ring_q <= 1'b0;
+    else if (expect_shift) plain_since_ring_q <= !compressed;
+  end
+
+  if (COMPRESSED) begin : g_ring_cover
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        c_ring_later_shift : cover (ring_shift && index_use >= PAT_W'(6) && |ring_load);
+        c_ring_compare_mode : cover (ring_shift && nmap[frame_bank].compare && |ring_load);
+        c_ring_pair_into_next_packet : cover (pair && ends_first && |channel_hit_next);
+        c_ring_after_plain_shift :
+        cover (ring_shift && plain_since_ring_q && index_use != '0 && |ring_load);
+      end
     end
   end
 `else
+  // Failed checks, for the bench's summary. A failure still ends the run
+  // with an error.
+  int unsigned failures = 0;
+
   a_shift_per_end :
-  assert property (@(posedge clk) rst_n |-> core_req.shift == shift_line_q[1]);
+  assert property (@(posedge clk) rst_n |-> core_req.shift == shift_line_q[1])
+  else begin
+    failures++;
+    $error("a_shift_per_end");
+  end
   a_quiet_scan_in :
-  assert property (@(posedge clk) rst_n && !core_req.shift |-> core_req.scan_in == '0);
+  assert property (@(posedge clk) rst_n && !core_req.shift |-> core_req.scan_in == '0)
+  else begin
+    failures++;
+    $error("a_quiet_scan_in");
+  end
   a_slot_bit_arrived :
-  assert property (@(posedge clk) rst_n && watch_line_q[1] && need_line_q[1] |-> seen_line_q[1]);
+  assert property (@(posedge clk) rst_n && watch_line_q[1] && need_line_q[1] |-> seen_line_q[1])
+  else begin
+    failures++;
+    $error("a_slot_bit_arrived");
+  end
   a_slot_bit :
   assert property (@(posedge clk)
-    rst_n && watch_line_q[1] |-> core_req.scan_in[watch_chain] == bit_line_q[1]);
+    rst_n && watch_line_q[1] |-> core_req.scan_in[watch_chain] == bit_line_q[1])
+  else begin
+    failures++;
+    $error("a_slot_bit");
+  end
+  a_ring_scan_in :
+  assert property (@(posedge clk)
+    rst_n && ring_line_q[1] |-> core_req.scan_in == ring_bits_line_q[1])
+  else begin
+    failures++;
+    $error("a_ring_scan_in");
+  end
 `endif
 
 endmodule

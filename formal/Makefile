@@ -26,7 +26,7 @@ framer_relock_FAILS := payload_noise
 slot_bits_PROVE     := prove compress
 slot_bits_CI        :=
 slot_bits_COVER     := cover cover_compress
-slot_bits_DEEP      :=
+slot_bits_DEEP      := compress_wide
 slot_bits_FAILS     :=
 node_modes_PROVE    := prove wide
 node_modes_CI       := cover

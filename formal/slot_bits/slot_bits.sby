@@ -30,7 +30,7 @@ compress_wide: smtbmc bitwuzla
 
 [script]
 plain: read_slang -D FORMAL -D SYNTHESIS --top sw_slot_bits sw_pkg.sv sw_build_pkg_formal.sv sw_ram_1r1w.sv sw_node_decomp.sv sw_node_compact.sv sw_node_cmp.sv sw_node_regs.sv sw_node_resp.sv sw_node_capture.sv sw_node.sv sw_slot_bits.sv
-ring: read_slang -D FORMAL -D SYNTHESIS --top sw_slot_bits -G COMPRESSED=1 -G WATCH_SLOT=0 sw_pkg.sv sw_build_pkg_formal.sv sw_ram_1r1w.sv sw_node_decomp.sv sw_node_compact.sv sw_node_cmp.sv sw_node_regs.sv sw_node_resp.sv sw_node_capture.sv sw_node.sv sw_slot_bits.sv
+ring: read_slang -D FORMAL -D SYNTHESIS --top sw_slot_bits -G COMPRESSED=1 -G WATCH_SLOT=0 -G PACKET_MAX=16 sw_pkg.sv sw_build_pkg_formal.sv sw_ram_1r1w.sv sw_node_decomp.sv sw_node_compact.sv sw_node_cmp.sv sw_node_regs.sv sw_node_resp.sv sw_node_capture.sv sw_node.sv sw_slot_bits.sv
 wide: read_slang -D FORMAL -D SYNTHESIS --top sw_slot_bits -G COMPRESSED=1 -G WATCH_SLOT=0 sw_pkg.sv sw_build_pkg_wide.sv sw_ram_1r1w.sv sw_node_decomp.sv sw_node_compact.sv sw_node_cmp.sv sw_node_regs.sv sw_node_resp.sv sw_node_capture.sv sw_node.sv sw_slot_bits.sv
 prep -top sw_slot_bits
 

@@ -137,7 +137,7 @@ behind each step, and their versions, are listed in `tools/README.rst`.
 | `make mem-campaign` | Memory repair rate over random fault maps at the top level, small build | no |
 | `make model`      | Murphi models of the frame link and capture window         | no    |
 | `make coverage`   | Line and branch coverage in Verilator, and cover points    | yes   |
-| `make formal`     | Bounded proofs of framer relock and slot bit accounting    | yes   |
+| `make formal`     | Proofs of framer relock, slot bit accounting in every mode and node mode lockstep | yes |
 | `make synth`      | Full-size synthesis of both builds at the slow corner      | no    |
 | `make synth-unit` | Synthesis of one unit alone (`UNIT`, `UNIT_LIST`) at the slow corner | no |
 | `make pnr`        | Synthesis, layout at the slow and fast corners and equivalence of each routed netlist, for the small build whole and the large build unit by unit, then `make gate` on the small build's netlist | no |
@@ -185,7 +185,7 @@ wide when CH_MAX is 1) or on the landed commit (`.ci/run`).
 | Equivalence of the synthesized small build with its RTL | equivalent, 5,521 compare points (2,293 outputs, 3,228 macro pins), 147 s, netlist of the `small` layout run | equal | `make equiv` |
 | Equivalence of a large-build node with its RTL | equivalent, 233 compare points, 45 s, routed netlist of the `node` layout run made again on commit 6db0bd2 with the same figures as on 4626b98 | equal | `make pnr` (`PNR_RUNS=node`) |
 | Equivalence of synthesized large-build units with their RTL, release 1.0 | 11 of 11 equivalent | equal | `make equiv-units` |
-| Formal proofs | framer relock to depth 44 (frames of COUNT zero) and 60 (one 64-bit packet, false sync in payload), noise up to 13 cycles in both, CRC lemma by k-induction at every depth, slot bit accounting to depth 15, all pass, 176 s with the checks side by side | | `make formal` |
+| Formal proofs | framer relock to depth 44 (frames of COUNT zero) and 60 (one 64-bit packet, false sync in payload), noise up to 13 cycles in both, CRC lemma by k-induction at every depth, slot bit accounting to depth 15 for uncompressed and for compressed maps, node mode lockstep to depth 200 (CH_MAX 1) and 150 (CH_MAX 2), all pass, FORMAL_TIME | | `make formal` |
 
 `make pnr` lays out the small build whole and the large build unit by unit
 (its trees, reset synchronizers and top-level glue are not laid out). The
@@ -472,11 +472,17 @@ check, or a weakness found by a probe or by reasoning.
     tests that also run on the small build (`dv/coverage/not_run`), so a
     line that only a unit bench or only the large build reaches can lose its
     coverage unnoticed while the totals stay above 90 %.
-41. The slot bit proof (`make formal`, `slot_bits`) assumes uncompressed
-    maps, because its accounting models the stream and compare slot layouts
-    only. The slot assembly is the same in every mode, and the compressed
-    slot bits are checked against the reference model in the top-level
-    `compress_*` tests, but not proved.
+41. The slot bit proof covers compressed maps in its task `compress`
+    (`make formal`) only with four chains, one channel and one output
+    (CH_MAX of 1), P of 8 to 16 and L up to 7, to depth 15, which compares
+    shifts 0 to 6 of a pattern. `compress_wide` (`make -C formal deep`,
+    outside CI) repeats it with eight chains, two channels and P of 8 to 32.
+    Both see the ring only through `scan_in`, so a wrong ring state that
+    the chains' taps do not reach within those shifts is not caught.
+    Channels 2 to 7 and chains beyond 7 are checked only by the harness's
+    simulation run (small build, channels 0 to 3) and the top-level
+    `compress_*` tests. `compress` does not check the uncompressed slot
+    bits, which `prove` does.
 42. The mode proof `node_modes` (`make formal`) is bounded. It reaches
     depth 200 with four chains and a CH_MAX of 1 and depth 150 with eight
     chains and a CH_MAX of 2, with P of 8 to 16 and L of 1 to 3. It leaves

@@ -111,12 +111,13 @@ of each. It fails when any of them fails.
 
 CI time was brought down by removing repeated work, not checks. Coverage
 runs every small-build top-level test and, on the large build, only the
-four tests that the small build cannot run (`compress_modes` needs the
-eight outputs that only CH_MAX of 8 allows). The unit benches,
-whose points the top-level runs reach, and the large-build twins of
-small-build tests are left out of coverage, each listed with its reason in
-`dv/coverage/not_run`, and all of them still run in `make test`. The large
-coverage model is compiled at -O0 because it runs three tests, each mutant
+four tests whose points the small build does not reach (`compress_modes`,
+for example, needs the eight outputs that only CH_MAX of 8 allows). The
+unit benches, whose points the top-level runs reach, the large-build twins
+of small-build tests and a second seed are left out of coverage, each
+listed with its reason in `dv/coverage/not_run`, and all of them still run
+in `make test`. The large coverage model is compiled at -O0 because it
+runs four tests, each mutant
 is compiled and run in one simulator call, and every target starts its
 longest runs first from `dv/run_times.list` (`make run-times` rewrites it
 from a full run). CI still misses its time targets (Known Issues, item 9).

@@ -1500,11 +1500,10 @@ exclusion cannot drift onto other code. The table gives the exclusions.
 -----------
 
 The figures below come from ``make coverage`` in one run of ``.ci/run`` on
-the release (commit 903f7b7), in which every run passed or was a listed
-known failure, and the runs of ``dv/coverage/not_run`` were left out. They
-predate scan compression, so they include neither its RTL nor its ten cover
-points. The table gives the merged line and branch coverage per folder of ``rtl/`` after
-the exclusions.
+commit eddaf1f, with scan compression, in which every run passed or was a
+listed known failure, and the runs of ``dv/coverage/not_run`` were left
+out. The table gives the merged line and branch coverage per folder of
+``rtl/`` after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -1540,20 +1539,20 @@ the exclusions.
      - 96.5%
      - 222 / 230
    * - ``node``
-     - 100.0%
-     - 88 / 88
-     - 96.6%
-     - 112 / 116
+     - 99.1%
+     - 115 / 116
+     - 96.5%
+     - 139 / 144
    * - ``regs``
      - 100.0%
      - 35 / 35
      - 100.0%
      - 30 / 30
    * - ``sched``
-     - 99.0%
-     - 101 / 102
+     - 99.1%
+     - 115 / 116
      - 99.2%
-     - 250 / 252
+     - 262 / 264
    * - ``src``
      - 98.9%
      - 91 / 92
@@ -1571,13 +1570,13 @@ the exclusions.
      - 4 / 4
    * - Overall
      - 97.9%
-     - 761 / 777
+     - 802 / 819
      - 97.7%
-     - 1,383 / 1,416
+     - 1,422 / 1,456
 
 Line and branch coverage each meet the 90% goal overall and in every unit.
 The table below gives the same points as reached by the top-level runs of
-each build alone. The large build's three runs add one line and one branch
+each build alone. The large build's four runs add one line and one branch
 to the small build's runs.
 
 .. list-table::
@@ -1590,21 +1589,22 @@ to the small build's runs.
      - Branch points
    * - Small build, top level
      - 97.8%
-     - 760 / 777
+     - 801 / 819
      - 97.6%
-     - 1,382 / 1,416
-   * - Large build, top level (three runs)
-     - 70.0%
-     - 544 / 777
-     - 65.0%
-     - 920 / 1,416
+     - 1,421 / 1,456
+   * - Large build, top level (four runs)
+     - 71.3%
+     - 584 / 819
+     - 66.4%
+     - 967 / 1,456
 
 5.2 Cover Points
 ----------------
 
-All 50 cover points of the release were hit in that run, and
-``dv/coverage/known_unhit`` then listed none. It now lists
-``c_compress_masked_x`` (section 3). ``c_prov_fail_held`` is reached by the ``held_*`` tests on both
+59 of the 60 cover points were hit in that run. The other,
+``c_compress_masked_x``, is listed in ``dv/coverage/known_unhit``, because
+the two-state coverage models cannot give a chain an unknown ``scan_out``
+(section 3). ``c_prov_fail_held`` is reached by the ``held_*`` tests on both
 builds. The table gives the tests that reach the seven points that no
 test reached before this release on the small build, with their hits in
 single small-build runs.
@@ -1649,7 +1649,7 @@ the 128-beat FIFO.
 
 The table gives the wall time of the coverage models and runs, as recorded
 by the rules of ``make coverage`` in the run of ``.ci/run`` of section 5.1,
-on eight cores that a layout run shared. The whole target took 448 s there.
+on eight cores that nothing else used. The whole target took 461 s there.
 
 .. list-table::
    :header-rows: 1
@@ -1657,13 +1657,13 @@ on eight cores that a layout run shared. The whole target took 448 s there.
    * - Step
      - Wall time
    * - Small-build model
-     - 147 s
+     - 164 s
    * - Large-build model, at -O0
-     - 173 s
-   * - Small-build test list, 111 runs
-     - 514 s summed
-   * - Large-build runs, three
-     - 159 s summed
+     - 167 s
+   * - Small-build test list, 119 runs
+     - 662 s summed
+   * - Large-build runs, four
+     - 512 s summed
 
 The unit bench models and the large-build twins of small-build tests are
 not built or run (section 4.1). In an earlier run that built every unit

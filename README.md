@@ -165,7 +165,11 @@ compression, on commit 4626b98 (synthesis, the `small`, `node` and
 `slot_sched` layouts and `make equiv`), on 75f684b (`make efficiency`,
 `make campaign` and the `shift_seq` layout, whose RTL differs from 4626b98
 only in one line of the node's register block that keeps a select one bit
-wide when CH_MAX is 1) or on the landed commit (`.ci/run`).
+wide when CH_MAX is 1), on 6db0bd2 (the `node` layout made again) or on
+eddaf1f (the `.ci/run` figures: coverage, mutants and formal proofs, and
+the tests of `make test`), which differs from the landed commit only in
+documents and in the list of run times. Since 4626b98 the RTL changed in
+whitespace, comments and assertions, and in no synthesized line.
 
 | Figure                                   | Measured                     | Target        | Make target       |
 |------------------------------------------|------------------------------|---------------|-------------------|
@@ -186,7 +190,7 @@ wide when CH_MAX is 1) or on the landed commit (`.ci/run`).
 | Equivalence of the synthesized small build with its RTL | equivalent, 5,521 compare points (2,293 outputs, 3,228 macro pins), 147 s, netlist of the `small` layout run | equal | `make equiv` |
 | Equivalence of a large-build node with its RTL | equivalent, 233 compare points, 45 s, routed netlist of the `node` layout run made again on commit 6db0bd2 with the same figures as on 4626b98 | equal | `make pnr` (`PNR_RUNS=node`) |
 | Equivalence of synthesized large-build units with their RTL, release 1.0 | 11 of 11 equivalent | equal | `make equiv-units` |
-| Formal proofs | framer relock to depth 44 (frames of COUNT zero) and 60 (one 64-bit packet, false sync in payload), noise up to 13 cycles in both, CRC lemma by k-induction at every depth, slot bit accounting to depth 15 for uncompressed and for compressed maps, node mode lockstep to depth 200 (CH_MAX 1) and 150 (CH_MAX 2), all pass, FORMAL_TIME | | `make formal` |
+| Formal proofs | framer relock to depth 44 (frames of COUNT zero) and 60 (one 64-bit packet, false sync in payload), noise up to 13 cycles in both, CRC lemma by k-induction at every depth, slot bit accounting to depth 15 for uncompressed and for compressed maps, node mode lockstep to depth 200 (CH_MAX 1) and 150 (CH_MAX 2), all pass, 173 s in `.ci/run` with the checks side by side | | `make formal` |
 
 `make pnr` lays out the small build whole and the large build unit by unit
 (its trees, reset synchronizers and top-level glue are not laid out). The
@@ -290,19 +294,15 @@ check, or a weakness found by a probe or by reasoning.
    are not covered by the relock proofs. A frame forged from noise that
    carries a SEQ the tester sends later defeats the two-frame bound, as the
    specification's SEQ rules allow.
-9. CI misses its time targets. `.ci/run` took 2,186 s (36.4 minutes, as it
-   prints them, with 12,746 s of CPU time) in a fresh clone with an empty
-   HOME on eight cores that a layout run shared (`/usr/bin/time -v env HOME=
-   CI=true bash .ci/run`), of which lint 90 s, test 1,326 s, elab 6 s,
-   coverage 448 s, formal 176 s and mutants 140 s, against the half-hour
-   target. On two cores it was not measured to the end. From its CPU time it
-   needs at least 106 minutes there, against the target of 90 and close to
-   CI's own limit of 120, although runs on an idle machine take less CPU
-   time than under that load (`basic` on the large build 44 s alone, 81 s in
-   that run). A run under `taskset -c 0,1`, with the other six cores busy,
-   took 77 s per large-build top-level run on average over its first 23
-   runs, and large-build runs are 113 of the 249 runs of `make test`. The
-   large build simulates at about 200 `clk` cycles per second, so its
+9. CI misses its time targets. `.ci/run` took 1,910 s (31.8 minutes, with
+   12,390 s of CPU time) in a fresh clone of commit eddaf1f with an empty
+   HOME on eight otherwise idle cores (`/usr/bin/time -v env HOME= bash
+   .ci/run`), of which lint 74 s, test 1,041 s, elab 5 s, coverage 461 s,
+   formal 173 s and mutants 152 s, against the half-hour target. On two
+   cores it was not measured. From its CPU time it needs at least 103
+   minutes there, against the target of 90 and close to CI's own limit of
+   120. Large-build top-level runs are 120 of the 273 runs of `make test`.
+   The large build simulates at about 200 `clk` cycles per second, so its
    top-level tests hold most of the time, and no run may be dropped from
    `make test`. The simulator compiles the design again for every run, about
    14 % of a large-build top-level run and 30 % of a small-build one, and

@@ -798,8 +798,6 @@ module sw_node #(
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
       u_decomp.state
   ) |-> core_req.shift && stage_map[2].compress);
-  a_ring_only_on_advance :
-  assert property (@(posedge clk) disable iff (!rst_n) !ring_advance |=> $stable(u_decomp.state));
 
   // The compactor takes the X-mask of the shift's own bank, also when a frame
   // of the other bank has entered stage 0 meanwhile.

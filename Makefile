@@ -82,10 +82,11 @@ VERIBLE_FORMAT    ?= verible-verilog-format
 VERILATOR_WAIVERS := lint/verilator.vlt
 SLANG_WAIVERS     := lint/slang.f
 
-# Design files of both builds and the headers that they include
-FORMAT_SOURCES := $(sort $(foreach build,$(BUILDS), \
+# Design files of both builds and the headers that they include, found only
+# when the format check runs rather than at every start of make
+FORMAT_SOURCES = $(sort $(foreach build,$(BUILDS), \
   $(shell grep '^rtl/.*\.sv$$' $(call rtl_list,$(build)))))
-FORMAT_FILES   := $(FORMAT_SOURCES) $(sort $(addprefix rtl/,$(shell sed -n \
+FORMAT_FILES   = $(FORMAT_SOURCES) $(sort $(addprefix rtl/,$(shell sed -n \
   's/^[[:space:]]*`include[[:space:]]*"\([^"]*\)".*/\1/p' $(FORMAT_SOURCES))))
 
 .PHONY: help versions lint test elab synth synth-unit coverage formal mutants model \

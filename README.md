@@ -168,7 +168,8 @@ only in one line of the node's register block that keeps a select one bit
 wide when CH_MAX is 1), on 6db0bd2 (the `node` layout made again) or on
 eddaf1f (the `.ci/run` figures: coverage, mutants and formal proofs, and
 the tests of `make test`), which differs from the landed commit only in
-documents and in the list of run times. Since 4626b98 the RTL changed in
+documents, the list of run times, a node assertion dropped because the
+decompressor asserts the same, and when the format check lists its files. Since 4626b98 the RTL changed in
 whitespace, comments and assertions, and in no synthesized line.
 
 | Figure                                   | Measured                     | Target        | Make target       |

@@ -236,7 +236,11 @@ package sw_pkg;
     SW_SPARE_COL  = 2'd2
   } sw_spare_sel_e;
 
+  // hold and intact belong to the transparent hold handshake, one set per
+  // memory, and stay low in every other run.
   typedef struct packed {
+    logic                     hold;
+    logic                     intact;
     logic                     en;
     logic                     we;
     sw_spare_sel_e            spare_sel;
@@ -245,7 +249,10 @@ package sw_pkg;
     logic [SW_MEM_DATA_W-1:0] wdata;
   } sw_mem_req_t;
 
-  typedef struct packed {logic [SW_MEM_DATA_W-1:0] rdata;} sw_mem_rsp_t;
+  typedef struct packed {
+    logic                     hold_ack;
+    logic [SW_MEM_DATA_W-1:0] rdata;
+  } sw_mem_rsp_t;
 
   typedef struct packed {
     logic [SW_SPARES-1:0]                   row_en;

@@ -620,7 +620,7 @@ module sw_psn #(
       {sched_cfg_rsp.ready, node_cfg_rsp.ready, src_cfg_rsp.ready, fuse_cfg_rsp.ready, bist_ready}
   ));
   a_mem_quiet_in_reset :
-  assert property (@(posedge clk) !clk_rst_n |-> mem_req == '0);
+  assert property (@(posedge clk) !clk_rst_n |-> !(|mem_req));
   a_repair_done_not_in_reset :
   assert property (@(posedge clk) !clk_rst_n |-> !repair_done);
 `endif

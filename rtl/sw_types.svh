@@ -18,6 +18,7 @@ localparam int unsigned PHASE_W = $clog2(SW_CFG.packet_max);
 localparam int unsigned PLEN_W = PHASE_W + 1;
 localparam int unsigned CCOUNT_W = $clog2(CHAINS) + 1;
 localparam int unsigned BEATS_W = sw_pkg::SW_COUNT_W + PLEN_W;
+localparam int unsigned NODE_INDEX_W = (NODES > 1) ? $clog2(NODES) : 1;
 
 // ----------------------------------------------------------------------------
 // Core clock-controller port
@@ -72,8 +73,18 @@ typedef struct packed {
   logic [1:0]          qlog;
   logic [CCOUNT_W-1:0] count;
   logic [PHASE_W-1:0]  offset;
-  logic [CHAINS-1:0]   xmask;
 } nmap_t;
+
+// X-mask write taken by the slot scheduler, for the node that holds the
+// mask. half selects chains 63 to 32, and strb holds the byte strobes.
+typedef struct packed {
+  logic                    valid;
+  logic [NODE_INDEX_W-1:0] node;
+  logic                    bank;
+  logic                    half;
+  logic [3:0]              strb;
+  logic [31:0]             data;
+} xmask_wr_t;
 
 // ----------------------------------------------------------------------------
 // Framer output stream

@@ -76,6 +76,8 @@ module sw_psn_cover #(
   for (genvar n = 0; n < NODES; n++) begin : g_cover_mode
     sw_build_pkg::nmap_t map_now;
     sw_build_pkg::nmap_t map_before;
+    logic [CHAINS-1:0]   xmask_now;
+    logic [CHAINS-1:0]   xmask_before;
     logic                steady;
     logic                shift;
     logic [CHAINS-1:0]   in_count;
@@ -93,10 +95,12 @@ module sw_psn_cover #(
 
     assign map_now    = g_node[n].u_node.nmap[bank_now[n]];
     assign map_before = g_node[n].u_node.nmap[bank_before[n]];
-    assign steady     = map_now.enable && map_now == map_before;
+    assign xmask_now    = g_node[n].u_node.xmask[bank_now[n]];
+    assign xmask_before = g_node[n].u_node.xmask[bank_before[n]];
+    assign steady     = map_now.enable && map_now == map_before && xmask_now == xmask_before;
     assign shift      = steady && g_node[n].u_node.core_req.shift;
     assign in_count   = {CHAINS{1'b1}} >> (CHAINS - int'(map_now.count));
-    assign masked     = map_now.xmask & in_count;
+    assign masked     = xmask_now & in_count;
 
     for (genvar m = 0; m < 4; m++) begin : g_mode
       assign mode_shift[n][m] = shift && {map_now.compress, map_now.compare} == 2'(m);

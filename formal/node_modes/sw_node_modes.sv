@@ -10,6 +10,7 @@ module sw_node_modes #(
     parameter type reply_t = sw_build_pkg::reply_t,
     parameter type bank_t = sw_build_pkg::bank_t,
     parameter type nmap_t = sw_build_pkg::nmap_t,
+    parameter type xmask_wr_t = sw_build_pkg::xmask_wr_t,
     parameter type core_req_t = sw_build_pkg::core_req_t,
     parameter type core_rsp_t = sw_build_pkg::core_rsp_t,
     parameter int unsigned PACKET_MAX = 16,
@@ -27,7 +28,8 @@ module sw_node_modes #(
     input  logic        [       1:0] other_compress,
     input  logic        [1:0][  3:0] other_channels,
     input  logic        [1:0][  1:0] other_qlog,
-    input  logic        [1:0][CHAINS-1:0] other_xmask,
+    input  xmask_wr_t                xmask_write,
+    input  xmask_wr_t                other_xmask_write,
     input  logic                     idle_pick,
     input  logic                     start_pick,
     input  logic                     first_pick,
@@ -73,7 +75,6 @@ module sw_node_modes #(
       other_map[b].compress = other_compress[b];
       other_map[b].channels = other_channels[b];
       other_map[b].qlog     = other_qlog[b];
-      other_map[b].xmask    = other_xmask[b];
     end
   end
 
@@ -293,6 +294,7 @@ module sw_node_modes #(
       .cmd           (cmd),
       .bank          (bank),
       .nmap          (nmap),
+      .xmask_wr      (xmask_write),
       .core_req      (core_req_a),
       .core_rsp      (core_rsp_a),
       .stat          (stat_a),
@@ -323,6 +325,7 @@ module sw_node_modes #(
       .cmd           (cmd),
       .bank          (bank),
       .nmap          (other_map),
+      .xmask_wr      (other_xmask_write),
       .core_req      (core_req_b),
       .core_rsp      (core_rsp_b),
       .stat          (stat_b),

@@ -21,7 +21,8 @@ module sw_node_modes_tb;
   logic        [       1:0] other_compress;
   logic        [1:0][  3:0] other_channels;
   logic        [1:0][  1:0] other_qlog;
-  logic        [1:0][CHAINS-1:0] other_xmask;
+  xmask_wr_t                xmask_write;
+  xmask_wr_t                other_xmask_write;
   logic                     idle_pick;
   logic                     start_pick;
   logic                     first_pick;
@@ -51,7 +52,8 @@ module sw_node_modes_tb;
       .other_compress (other_compress),
       .other_channels (other_channels),
       .other_qlog     (other_qlog),
-      .other_xmask    (other_xmask),
+      .xmask_write    (xmask_write),
+      .other_xmask_write(other_xmask_write),
       .idle_pick      (idle_pick),
       .start_pick     (start_pick),
       .first_pick     (first_pick),
@@ -79,6 +81,7 @@ module sw_node_modes_tb;
   int unsigned captures;
   int unsigned mixed_captures;
   int unsigned shifts;
+  int unsigned xmask_writes;
   int unsigned passed;
   int unsigned failed;
 
@@ -112,8 +115,18 @@ module sw_node_modes_tb;
     room = bank[b].plen - nmap[b].offset;
     pick_mode(b, room, nmap[b].compare, nmap[b].compress, nmap[b].channels, nmap[b].qlog);
     pick_mode(b, room, other_compare[b], other_compress[b], other_channels[b], other_qlog[b]);
-    nmap[b].xmask = CHAINS'($urandom);
-    other_xmask[b] = CHAINS'($urandom);
+  endtask
+
+  // X-mask write of either bank. The trials write only in an idle cycle with
+  // no shift in either node's pipeline, as the slot scheduler's bank rules
+  // leave it, because the node asserts that a shift keeps its bank's mask.
+  task automatic random_xmask_write(output xmask_wr_t write);
+    write       = '0;
+    write.valid = ($urandom_range(1) == 1);
+    write.bank  = 1'($urandom_range(1));
+    write.half  = 1'($urandom_range(1));
+    write.strb  = 4'($urandom);
+    write.data  = $urandom;
   endtask
 
   // --------------------------------------------------------------------------
@@ -124,6 +137,7 @@ module sw_node_modes_tb;
     captures        = 0;
     mixed_captures  = 0;
     shifts          = 0;
+    xmask_writes    = 0;
     rst_n           = 1'b0;
     bank            = '0;
     nmap            = '0;
@@ -131,7 +145,8 @@ module sw_node_modes_tb;
     other_compress  = '0;
     other_channels  = '0;
     other_qlog      = '0;
-    other_xmask     = '0;
+    xmask_write     = '0;
+    other_xmask_write = '0;
     idle_pick       = 1'b1;
     start_pick      = 1'b0;
     first_pick      = 1'b0;
@@ -205,6 +220,17 @@ module sw_node_modes_tb;
           ack_pick  = (slow_ack == 0) ? ($urandom_range(15) == 0) : ($urandom_range(1) == 1);
         end
         scan_out        = CHAINS'($urandom);
+        xmask_write       = '0;
+        other_xmask_write = '0;
+        if (!u_harness.u_node_a.s1_shift && !u_harness.u_node_a.s2_shift &&
+            !u_harness.u_node_a.s3_shift && !u_harness.u_node_b.s1_shift &&
+            !u_harness.u_node_b.s2_shift && !u_harness.u_node_b.s3_shift &&
+            $urandom_range(3) == 0) begin
+          idle_pick = 1'b1;
+          random_xmask_write(xmask_write);
+          random_xmask_write(other_xmask_write);
+          xmask_writes += xmask_write.valid + other_xmask_write.valid;
+        end
       end
       if (mismatches == 0) passed++;
       else failed++;
@@ -214,6 +240,8 @@ module sw_node_modes_tb;
              TRIALS, shifts, captures, mixed_captures);
     if (captures < TRIALS / 2) $error("too few captures");
     if (mixed_captures == 0) $error("no capture between different modes");
+    $display("X-mask writes: %0d", xmask_writes);
+    if (xmask_writes == 0) $error("no X-mask write");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

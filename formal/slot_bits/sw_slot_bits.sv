@@ -244,7 +244,8 @@ module sw_slot_bits #(
       .len_written   (len_written),
       .lencheck_start(1'b0),
       .lencheck_bank (1'b0),
-      .lencheck_ok   (lencheck_ok)
+      .lencheck_ok   (lencheck_ok),
+      .xmask_wr      ('0)
   );
 
   // --------------------------------------------------------------------------

@@ -87,7 +87,6 @@ module sw_slot_bits_tb;
     bank[b].limit = 12'd4095;
     nmap[b].enable = ($urandom_range(3) != 0);
     nmap[b].compress = ($urandom_range(2) == 0);
-    nmap[b].xmask = CHAINS'($urandom);
     if (nmap[b].compress) begin
       nmap[b].count = CCOUNT_W'($urandom_range(CHAINS, 1));
       nmap[b].channels = 4'($urandom_range(CH_MAX, 1));

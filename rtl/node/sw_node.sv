@@ -11,6 +11,7 @@ module sw_node #(
     parameter type reply_t = sw_build_pkg::reply_t,
     parameter type bank_t = sw_build_pkg::bank_t,
     parameter type nmap_t = sw_build_pkg::nmap_t,
+    parameter type xmask_wr_t = sw_build_pkg::xmask_wr_t,
     parameter type core_req_t = sw_build_pkg::core_req_t,
     parameter type core_rsp_t = sw_build_pkg::core_rsp_t,
     parameter type cfg_req_t = sw_pkg::sw_cfg_req_t,
@@ -21,6 +22,7 @@ module sw_node #(
     input  cmd_t            cmd,
     input  bank_t     [1:0] bank,
     input  nmap_t     [1:0] nmap,
+    input  xmask_wr_t       xmask_wr,
     output core_req_t       core_req,
     input  core_rsp_t       core_rsp,
     output nstat_t          stat,
@@ -317,12 +319,13 @@ module sw_node #(
   // Load and response windows (stage 1)
   // --------------------------------------------------------------------------
 
-  logic [CHAINS-1:0][LEN_W-1:0] chain_len;
-  logic [CHAINS-1:0]            load_enable;
-  logic [CHAINS-1:0]            resp_enable;
-  logic [CHAINS-1:0]            stimulus;
-  logic [CHAINS-1:0]            expected;
-  logic [CHAINS-1:0]            mask;
+  logic [CHAINS-1:0][ LEN_W-1:0] chain_len;
+  logic [CHAINS-1:0]             load_enable;
+  logic [CHAINS-1:0]             resp_enable;
+  logic [CHAINS-1:0]             stimulus;
+  logic [CHAINS-1:0]             expected;
+  logic [CHAINS-1:0]             mask;
+  logic [       1:0][CHAINS-1:0] xmask;
 
   // --------------------------------------------------------------------------
   // Decompressor (stage 1)
@@ -331,10 +334,10 @@ module sw_node #(
   // The mode fields are selected with the registered bank, because the
   // command's bank already drives the stage 0 adders through a deep buffer
   // tree.
-  logic                         s1_compress;
-  logic                         s1_first;
-  logic [       3:0]            s1_channels;
-  logic [CH_MAX-1:0]            s1_channel_mask;
+  logic                          s1_compress;
+  logic                          s1_first;
+  logic [       3:0]             s1_channels;
+  logic [CH_MAX-1:0]             s1_channel_mask;
 
   assign s1_compress = map_compress[s1_bank];
   assign s1_first = (s1_index == '0);
@@ -529,7 +532,7 @@ module sw_node #(
       .shift         (s3_shift),
       .compress      (s3_compress),
       .scan_out      (s3_scan_out),
-      .xmask         (nmap[s3_bank].xmask),
+      .xmask         (xmask[s3_bank]),
       .qlog          (map_qlog[s3_bank]),
       .resp_enable   (s3_resp_enable),
       .expected      (s3_expected),
@@ -628,12 +631,13 @@ module sw_node #(
   // --------------------------------------------------------------------------
 
   sw_node_regs #(
-      .CFG      (CFG),
-      .INDEX    (INDEX),
-      .bank_t   (bank_t),
-      .nmap_t   (nmap_t),
-      .cfg_req_t(cfg_req_t),
-      .cfg_rsp_t(cfg_rsp_t)
+      .CFG       (CFG),
+      .INDEX     (INDEX),
+      .bank_t    (bank_t),
+      .nmap_t    (nmap_t),
+      .xmask_wr_t(xmask_wr_t),
+      .cfg_req_t (cfg_req_t),
+      .cfg_rsp_t (cfg_rsp_t)
   ) u_regs (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -657,7 +661,9 @@ module sw_node #(
       .nmap          (nmap),
       .lencheck_start(lencheck_start),
       .lencheck_bank (lencheck_bank),
-      .lencheck_ok   (lencheck_ok)
+      .lencheck_ok   (lencheck_ok),
+      .xmask_wr      (xmask_wr),
+      .xmask         (xmask)
   );
 
   // --------------------------------------------------------------------------
@@ -786,7 +792,7 @@ module sw_node #(
 
   always_ff @(posedge clk) begin
     stage_map[1].compress <= nmap[command_bank].compress;
-    stage_map[1].xmask    <= nmap[command_bank].xmask;
+    stage_map[1].xmask    <= xmask[command_bank];
     stage_map[2]          <= stage_map[1];
     stage_map[3]          <= stage_map[2];
   end
@@ -804,6 +810,18 @@ module sw_node #(
   a_xmask_of_shift_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       s3_shift && s3_compress |-> u_cmp.xmask == stage_map[3].xmask);
+
+  // The scheduler refuses an X-mask write to a bank in use, so no write
+  // reaches the bank of a shift in the pipeline.
+  logic xmask_write_here;
+
+  assign xmask_write_here = xmask_wr.valid && (32'(xmask_wr.node) == INDEX);
+
+  a_xmask_not_written_in_shift :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xmask_write_here |-> !(enabled && cmd.ends && frame_bank == xmask_wr.bank) &&
+      !(s1_shift && s1_bank == xmask_wr.bank) &&
+      !(s2_shift && s2_bank == xmask_wr.bank) && !(s3_shift && s3_bank == xmask_wr.bank));
 
   // Ring and core timing, alike in every mode
   a_shift_after_command :

@@ -7,6 +7,7 @@ module sw_node_regs #(
     parameter int unsigned INDEX = 0,
     parameter type bank_t = sw_build_pkg::bank_t,
     parameter type nmap_t = sw_build_pkg::nmap_t,
+    parameter type xmask_wr_t = sw_build_pkg::xmask_wr_t,
     parameter type cfg_req_t = sw_pkg::sw_cfg_req_t,
     parameter type cfg_rsp_t = sw_pkg::sw_cfg_rsp_t,
     localparam int unsigned CHAINS = CFG.max_chains,
@@ -18,29 +19,31 @@ module sw_node_regs #(
     localparam int unsigned LOG_W = 33 + CHAINS,
     localparam int unsigned COUNT_W = 8
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  cfg_req_t                                cfg_req,
-    output cfg_rsp_t                                cfg_rsp,
-    input  logic                                    any_in_use,
-    output logic                                    len_written,
-    output logic     [     CHAINS-1:0][  LEN_W-1:0] chain_len,
-    input  logic                                    unload_valid,
-    input  logic                                    timeout_sticky,
-    input  logic                                    log_full,
-    input  logic     [LOG_COUNT_W-1:0]              log_count,
-    input  logic     [     CHAINS-1:0][COUNT_W-1:0] fail_count,
-    input  logic     [     CH_MAX-1:0][COUNT_W-1:0] out_fail_count,
-    output logic                                    log_rd_en,
-    output logic     [ LOG_ADDR_W-1:0]              log_rd_entry,
-    input  logic     [      LOG_W-1:0]              log_rd_data,
-    output logic                                    clear,
-    output logic                                    clear_timeout,
-    input  bank_t    [            1:0]              bank,
-    input  nmap_t    [            1:0]              nmap,
-    input  logic                                    lencheck_start,
-    input  logic                                    lencheck_bank,
-    output logic                                    lencheck_ok
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  cfg_req_t                                 cfg_req,
+    output cfg_rsp_t                                 cfg_rsp,
+    input  logic                                     any_in_use,
+    output logic                                     len_written,
+    output logic      [     CHAINS-1:0][  LEN_W-1:0] chain_len,
+    input  logic                                     unload_valid,
+    input  logic                                     timeout_sticky,
+    input  logic                                     log_full,
+    input  logic      [LOG_COUNT_W-1:0]              log_count,
+    input  logic      [     CHAINS-1:0][COUNT_W-1:0] fail_count,
+    input  logic      [     CH_MAX-1:0][COUNT_W-1:0] out_fail_count,
+    output logic                                     log_rd_en,
+    output logic      [ LOG_ADDR_W-1:0]              log_rd_entry,
+    input  logic      [      LOG_W-1:0]              log_rd_data,
+    output logic                                     clear,
+    output logic                                     clear_timeout,
+    input  bank_t     [            1:0]              bank,
+    input  nmap_t     [            1:0]              nmap,
+    input  logic                                     lencheck_start,
+    input  logic                                     lencheck_bank,
+    output logic                                     lencheck_ok,
+    input  xmask_wr_t                                xmask_wr,
+    output logic      [            1:0][ CHAINS-1:0] xmask
 );
 
   import sw_pkg::*;
@@ -51,6 +54,7 @@ module sw_node_regs #(
   localparam int unsigned OUT_W = (CH_MAX > 1) ? $clog2(CH_MAX) : 1;
   localparam logic [SW_ADDR_W-OFFSET_W-1:0] WINDOW = SW_BASE_NODE[SW_ADDR_W-1:OFFSET_W] +
       (SW_ADDR_W - OFFSET_W)'(INDEX);
+  localparam logic [SW_ADDR_W-OFFSET_W-1:0] SCHED_WINDOW = SW_BASE_SCHED[SW_ADDR_W-1:OFFSET_W];
 
   localparam logic [OFFSET_W-1:0] OFF_STATUS = 12'h000;
   localparam logic [OFFSET_W-1:0] OFF_CTRL = 12'h004;
@@ -71,16 +75,29 @@ module sw_node_regs #(
   // --------------------------------------------------------------------------
 
   logic                held;
+  logic                own_window;
+  logic                xmask_read;
   logic                accept;
   logic                access_valid;
+  logic                access_xmask;
+  logic                access_xmask_bank;
+  logic                access_xmask_half;
   logic                access_write;
   logic [OFFSET_W-1:0] access_offset;
   logic [   LEN_W-1:0] access_wdata;
   logic [ LEN_W/8-1:0] access_strb;
 
+  // XMASK_LO and XMASK_HI of this node sit in the slot scheduler's window
+  // (bank offset 0x200 + 8n). The node answers their reads, and the
+  // scheduler answers their writes.
+  assign own_window = (cfg_req.addr[SW_ADDR_W-1:OFFSET_W] == WINDOW);
+  assign xmask_read = !cfg_req.write && (cfg_req.addr[SW_ADDR_W-1:OFFSET_W] == SCHED_WINDOW) &&
+      !cfg_req.addr[11] && cfg_req.addr[9] && (cfg_req.addr[1:0] == 2'b00) &&
+      (cfg_req.addr[8:3] == 6'(INDEX));
+
   // The request stays valid until the ready has come back through the merge
   // tree, so only the first cycle of each request is taken.
-  assign accept = cfg_req.valid && !held && (cfg_req.addr[SW_ADDR_W-1:OFFSET_W] == WINDOW);
+  assign accept = cfg_req.valid && !held && (own_window || xmask_read);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,10 +111,13 @@ module sw_node_regs #(
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      access_write  <= cfg_req.write;
-      access_offset <= cfg_req.addr[OFFSET_W-1:0];
-      access_wdata  <= cfg_req.wdata[LEN_W-1:0];
-      access_strb   <= cfg_req.strb[LEN_W/8-1:0];
+      access_write      <= cfg_req.write;
+      access_offset     <= cfg_req.addr[OFFSET_W-1:0];
+      access_wdata      <= cfg_req.wdata[LEN_W-1:0];
+      access_strb       <= cfg_req.strb[LEN_W/8-1:0];
+      access_xmask      <= xmask_read;
+      access_xmask_bank <= cfg_req.addr[10];
+      access_xmask_half <= cfg_req.addr[2];
     end
   end
 
@@ -123,17 +143,20 @@ module sw_node_regs #(
   assign misaligned = (access_offset[1:0] != 2'b00);
   assign chain_sel = access_offset[CHAIN_W+1:2];
   assign output_sel = access_offset[OUT_W+1:2];
-  assign is_status = (access_offset == OFF_STATUS);
-  assign is_ctrl = (access_offset == OFF_CTRL);
-  assign is_len = !misaligned && (access_offset[OFFSET_W-1:8] == OFF_CHAIN_LEN[OFFSET_W-1:8]) &&
+  assign is_status = !access_xmask && (access_offset == OFF_STATUS);
+  assign is_ctrl = !access_xmask && (access_offset == OFF_CTRL);
+  assign is_len = !access_xmask && !misaligned &&
+      (access_offset[OFFSET_W-1:8] == OFF_CHAIN_LEN[OFFSET_W-1:8]) &&
       ({1'b0, access_offset[7:2]} < 7'(CHAINS));
-  assign is_count = !misaligned && (access_offset[OFFSET_W-1:8] == OFF_FAIL_COUNT[OFFSET_W-1:8]) &&
+  assign is_count = !access_xmask && !misaligned &&
+      (access_offset[OFFSET_W-1:8] == OFF_FAIL_COUNT[OFFSET_W-1:8]) &&
       ({1'b0, access_offset[7:2]} < 7'(CHAINS));
-  assign is_out_count = !misaligned &&
+  assign is_out_count = !access_xmask && !misaligned &&
       (access_offset[OFFSET_W-1:8] == OFF_OUT_FAIL_COUNT[OFFSET_W-1:8]) &&
       ({1'b0, access_offset[7:2]} < 7'(CH_MAX));
   assign log_word = log_word_e'(access_offset[3:2]);
-  assign is_log = !misaligned && (access_offset[OFFSET_W-1:9] == OFF_LOG[OFFSET_W-1:9]);
+  assign is_log = !access_xmask && !misaligned &&
+      (access_offset[OFFSET_W-1:9] == OFF_LOG[OFFSET_W-1:9]);
 
   assign len_write = access_valid && access_write && is_len;
   assign len_refused = len_write && any_in_use;
@@ -141,7 +164,8 @@ module sw_node_regs #(
 
   always_comb begin
     decode_err = 1'b1;
-    if (is_status || is_count || is_out_count || is_log) decode_err = access_write;
+    if (access_xmask) decode_err = 1'b0;
+    else if (is_status || is_count || is_out_count || is_log) decode_err = access_write;
     else if (is_ctrl || is_len) decode_err = 1'b0;
   end
 
@@ -177,6 +201,28 @@ module sw_node_regs #(
   end
 
   // --------------------------------------------------------------------------
+  // X-masks
+  // --------------------------------------------------------------------------
+
+  // The slot scheduler has already applied the bank rules to the write.
+  // Chains from CHAINS up are not stored, so XMASK_HI holds nothing in the
+  // small build.
+  logic xmask_take;
+
+  assign xmask_take = xmask_wr.valid && (32'(xmask_wr.node) == INDEX);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xmask <= '0;
+    end else if (xmask_take) begin
+      for (int c = 0; c < CHAINS; c++) begin
+        if (((c >= 32) == xmask_wr.half) && xmask_wr.strb[(c%32)/8])
+          xmask[xmask_wr.bank][c] <= xmask_wr.data[c%32];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Read data
   // --------------------------------------------------------------------------
 
@@ -190,11 +236,16 @@ module sw_node_regs #(
   logic      [     31:0] log_rdata;
   logic      [LOG_W-1:0] log_wide;
   logic      [     63:0] log_fail;
+  logic      [     63:0] xmask_wide;
+
+  assign xmask_wide = 64'(xmask[access_xmask_bank]);
 
   always_comb begin
     direct_rdata = '0;
     if (!access_write) begin
-      if (is_status) begin
+      if (access_xmask) begin
+        direct_rdata = access_xmask_half ? xmask_wide[63:32] : xmask_wide[31:0];
+      end else if (is_status) begin
         direct_rdata[0]    = unload_valid;
         direct_rdata[1]    = timeout_sticky;
         direct_rdata[2]    = log_full;

@@ -6,6 +6,7 @@ module sw_slot_sched #(
     parameter sw_pkg::sw_cfg_t CFG = sw_build_pkg::SW_CFG,
     parameter type bank_t = sw_build_pkg::bank_t,
     parameter type nmap_t = sw_build_pkg::nmap_t,
+    parameter type xmask_wr_t = sw_build_pkg::xmask_wr_t,
     parameter type cfg_req_t = sw_pkg::sw_cfg_req_t,
     parameter type cfg_rsp_t = sw_pkg::sw_cfg_rsp_t,
     localparam int unsigned NODES = CFG.num_nodes
@@ -16,6 +17,7 @@ module sw_slot_sched #(
     output cfg_rsp_t                                  cfg_rsp,
     output bank_t              [      1:0]            bank,
     output nmap_t              [      1:0][NODES-1:0] nmap,
+    output xmask_wr_t                                 xmask_wr,
     input  logic               [      1:0]            in_use,
     input  logic                                      accept_valid,
     input  logic                                      accept_bank,
@@ -32,7 +34,6 @@ module sw_slot_sched #(
   localparam int unsigned PHASE_W = $clog2(CFG.packet_max);
   localparam int unsigned PLEN_W = PHASE_W + 1;
   localparam int unsigned CCOUNT_W = $clog2(CFG.max_chains) + 1;
-  localparam int unsigned CHAINS = CFG.max_chains;
   localparam int unsigned CH_MAX = CFG.max_channels;
   localparam int unsigned FIELD_W = 13;
   localparam int unsigned NCOUNT_W = 7;
@@ -83,55 +84,53 @@ module sw_slot_sched #(
   // Bank registers
   // --------------------------------------------------------------------------
 
-  logic     [       1:0][    FIELD_W-1:0]             reg_p;
-  logic     [       1:0][SW_PATLEN_W-1:0]             reg_l;
-  logic     [       1:0][ SW_COUNT_W-1:0]             reg_limit;
-  map_reg_t [       1:0][      NODES-1:0]             reg_map;
-  logic     [       1:0][      NODES-1:0][CHAINS-1:0] reg_xmask;
-  logic     [       1:0]                              valid;
-  logic     [       1:0]                              busy;
-  logic     [       1:0]                              stale;
-  err_e     [       1:0]                              err;
-  logic     [       1:0][     NODE_W-1:0]             err_node;
+  logic     [       1:0][    FIELD_W-1:0] reg_p;
+  logic     [       1:0][SW_PATLEN_W-1:0] reg_l;
+  logic     [       1:0][ SW_COUNT_W-1:0] reg_limit;
+  map_reg_t [       1:0][      NODES-1:0] reg_map;
+  logic     [       1:0]                  valid;
+  logic     [       1:0]                  busy;
+  logic     [       1:0]                  stale;
+  err_e     [       1:0]                  err;
+  logic     [       1:0][     NODE_W-1:0] err_node;
 
   // --------------------------------------------------------------------------
   // Address decode
   // --------------------------------------------------------------------------
 
-  logic                                               hit;
-  logic                                               take;
-  logic     [      11:0]                              offset;
-  logic                                               in_bank;
-  logic                                               req_bank;
-  logic     [       9:0]                              local_off;
-  logic                                               is_p;
-  logic                                               is_l;
-  logic                                               is_limit;
-  logic                                               is_map;
-  logic                                               is_xmask;
-  logic                                               is_ctrl;
-  logic                                               is_status;
-  logic     [       7:0]                              map_index;
-  logic     [NODE_W-1:0]                              map_node;
-  map_reg_t                                           map_old;
-  logic     [       5:0]                              xmask_index;
-  logic     [NODE_W-1:0]                              xmask_node;
-  logic                                               xmask_half;
-  logic     [CHAINS-1:0]                              xmask_cur;
-  logic     [      63:0]                              xmask_old;
-  logic                                               mapped;
-  logic     [      31:0]                              mask;
-  logic     [      31:0]                              rdata;
-  logic     [      31:0]                              wval;
-  logic     [      31:0]                              old;
-  logic                                               bank_locked;
-  logic     [       1:0]                              commit_req;
-  logic                                               commit_refused;
-  logic                                               write_ok;
-  logic                                               error;
+  logic                                   hit;
+  logic                                   take;
+  logic     [      11:0]                  offset;
+  logic                                   in_bank;
+  logic                                   req_bank;
+  logic     [       9:0]                  local_off;
+  logic                                   is_p;
+  logic                                   is_l;
+  logic                                   is_limit;
+  logic                                   is_map;
+  logic                                   is_xmask;
+  logic                                   is_ctrl;
+  logic                                   is_status;
+  logic     [       7:0]                  map_index;
+  logic     [NODE_W-1:0]                  map_node;
+  map_reg_t                               map_old;
+  logic     [       5:0]                  xmask_index;
+  logic     [NODE_W-1:0]                  xmask_node;
+  logic                                   xmask_half;
+  logic                                   node_read;
+  logic                                   mapped;
+  logic     [      31:0]                  mask;
+  logic     [      31:0]                  rdata;
+  logic     [      31:0]                  wval;
+  logic     [      31:0]                  old;
+  logic                                   bank_locked;
+  logic     [       1:0]                  commit_req;
+  logic                                   commit_refused;
+  logic                                   write_ok;
+  logic                                   error;
 
   assign hit         = cfg_req.valid && (cfg_req.addr[19:12] == WINDOW);
-  assign take        = hit && !cfg_rsp.ready;
+  assign take        = hit && !cfg_rsp.ready && !node_read;
   assign offset      = cfg_req.addr[11:0];
   assign in_bank     = (offset[11] == 1'b0);
   assign req_bank    = offset[10];
@@ -156,6 +155,11 @@ module sw_slot_sched #(
         (is_p || is_l || is_limit || is_map || is_xmask || is_ctrl || is_status);
   end
 
+  // The X-masks are held in the nodes, so the addressed node answers a read
+  // of XMASK_LO or XMASK_HI and the scheduler stays silent. Writes are still
+  // decided and answered here.
+  assign node_read = hit && !cfg_req.write && is_xmask;
+
   always_comb begin
     for (int i = 0; i < 4; i++) mask[8*i+:8] = {8{cfg_req.strb[i]}};
   end
@@ -168,17 +172,6 @@ module sw_slot_sched #(
       if (map_node == NODE_W'(n)) map_old = reg_map[req_bank][n];
     end
   end
-
-  // Chains from CHAINS up read as zero, which leaves XMASK_HI empty in the
-  // small build.
-  always_comb begin
-    xmask_cur = '0;
-    for (int n = 0; n < NODES; n++) begin
-      if (xmask_node == NODE_W'(n)) xmask_cur = reg_xmask[req_bank][n];
-    end
-  end
-
-  assign xmask_old = 64'(xmask_cur);
 
   always_comb begin
     old = '0;
@@ -194,7 +187,6 @@ module sw_slot_sched #(
       old[30]          = map_old.compare;
       old[31]          = map_old.enable;
     end
-    if (is_xmask) old = xmask_half ? xmask_old[63:32] : xmask_old[31:0];
   end
 
   always_comb begin
@@ -278,15 +270,23 @@ module sw_slot_sched #(
     end
   end
 
-  // The X-masks take the write data by byte strobe rather than through the
-  // read mux, to keep their wide fan-out off the address decode path.
+  // --------------------------------------------------------------------------
+  // X-mask write bus
+  // --------------------------------------------------------------------------
+
+  // An accepted X-mask write goes to every node from this register, in the
+  // cycle of the answer, and the node of the index applies the strobes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_xmask <= '0;
-    end else if (bank_write && is_xmask) begin
-      for (int c = 0; c < CHAINS; c++) begin
-        if (((c >= 32) == xmask_half) && cfg_req.strb[(c%32)/8])
-          reg_xmask[req_bank][xmask_node][c] <= cfg_req.wdata[c%32];
+      xmask_wr <= '0;
+    end else begin
+      xmask_wr.valid <= bank_write && is_xmask;
+      if (bank_write && is_xmask) begin
+        xmask_wr.node <= xmask_node;
+        xmask_wr.bank <= req_bank;
+        xmask_wr.half <= xmask_half;
+        xmask_wr.strb <= cfg_req.strb;
+        xmask_wr.data <= cfg_req.wdata;
       end
     end
   end
@@ -551,7 +551,6 @@ module sw_slot_sched #(
         nmap[b][n].qlog     = reg_map[b][n].qlog;
         nmap[b][n].count    = CCOUNT_W'(reg_map[b][n].count);
         nmap[b][n].offset   = PHASE_W'(reg_map[b][n].offset);
-        nmap[b][n].xmask    = reg_xmask[b][n];
       end
     end
   end
@@ -573,6 +572,9 @@ module sw_slot_sched #(
                                                         !(valid[1] && busy[1]));
   a_no_write_in_validation :
   assert property (@(posedge clk) disable iff (!rst_n) bank_write |-> !busy[req_bank]);
+  a_xmask_write_clears_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xmask_wr.valid |-> !valid[xmask_wr.bank] && !busy[xmask_wr.bank]);
   a_validation_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
     vstate == V_NODES |-> vnode < NODE_W'(NODES));

@@ -19,6 +19,7 @@ module sw_psn #(
     parameter type cfg_rsp_t = sw_pkg::sw_cfg_rsp_t,
     parameter type bank_t = sw_build_pkg::bank_t,
     parameter type nmap_t = sw_build_pkg::nmap_t,
+    parameter type xmask_wr_t = sw_build_pkg::xmask_wr_t,
     parameter type fstream_t = sw_build_pkg::fstream_t,
     parameter type ebeat_t = sw_build_pkg::ebeat_t,
     parameter type cmd_t = sw_build_pkg::cmd_t,
@@ -105,6 +106,7 @@ module sw_psn #(
 
   bank_t      [       1:0]            bank;
   nmap_t      [       1:0][NODES-1:0] nmap;
+  xmask_wr_t                          xmask_wr;
   logic       [       7:0]            seq_window;
   logic       [      23:0]            hunt_limit;
 
@@ -230,11 +232,12 @@ module sw_psn #(
   );
 
   sw_slot_sched #(
-      .CFG      (CFG),
-      .bank_t   (bank_t),
-      .nmap_t   (nmap_t),
-      .cfg_req_t(cfg_req_t),
-      .cfg_rsp_t(cfg_rsp_t)
+      .CFG       (CFG),
+      .bank_t    (bank_t),
+      .nmap_t    (nmap_t),
+      .xmask_wr_t(xmask_wr_t),
+      .cfg_req_t (cfg_req_t),
+      .cfg_rsp_t (cfg_rsp_t)
   ) u_slot_sched (
       .clk           (clk),
       .rst_n         (clk_rst_n),
@@ -242,6 +245,7 @@ module sw_psn #(
       .cfg_rsp       (sched_cfg_rsp),
       .bank          (bank),
       .nmap          (nmap),
+      .xmask_wr      (xmask_wr),
       .in_use        (in_use),
       .accept_valid  (accept_valid),
       .accept_bank   (accept_bank),
@@ -444,6 +448,7 @@ module sw_psn #(
         .reply_t   (reply_t),
         .bank_t    (bank_t),
         .nmap_t    (nmap_t),
+        .xmask_wr_t(xmask_wr_t),
         .core_req_t(core_req_t),
         .core_rsp_t(core_rsp_t),
         .cfg_req_t (cfg_req_t),
@@ -454,6 +459,7 @@ module sw_psn #(
         .cmd           (cmd_leaf[n]),
         .bank          (bank),
         .nmap          ({nmap[1][n], nmap[0][n]}),
+        .xmask_wr      (xmask_wr),
         .core_req      (core_req[n]),
         .core_rsp      (core_rsp[n]),
         .stat          (nstat_leaf[n]),

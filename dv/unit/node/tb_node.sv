@@ -33,6 +33,7 @@ module tb_node;
       .cmd           (vif.cmd),
       .bank          (vif.bank),
       .nmap          (vif.nmap),
+      .xmask_wr      (vif.xmask_wr),
       .core_req      (vif.core_req),
       .core_rsp      (vif.core_rsp),
       .stat          (vif.stat),
@@ -166,6 +167,65 @@ module tb_node;
     env.end_test();
   endtask
 
+  // X-mask writes come from the write bus, for this node or another one, and
+  // the node answers reads at the slot scheduler's addresses. Writes at those
+  // addresses are the scheduler's to answer.
+  task automatic test_xmask_registers();
+    int unsigned value;
+    bit          err;
+    env.begin_test("X-mask write bus and reads");
+    for (int b = 0; b < 2; b++) begin
+      for (int half = 0; half < 2; half++) begin
+        env.reg_access(0, XMASK_BASE + XMASK_BANK_STRIDE * b + 4 * half, 0, 4'hF, value, err);
+        env.check(!err && value == 0, $sformatf("X-mask %0d half %0d after reset: %h", b, half,
+                                                 value));
+      end
+    end
+    for (int k = 0; k < 48; k++) begin
+      xmask_wr_t write;
+      write       = '0;
+      write.valid = 1'b1;
+      write.node  = NODE_INDEX_W'((k % 4 == 3) ? env.random(0, NODES - 1) : NODE_INDEX);
+      write.bank  = 1'(env.random(0, 1));
+      write.half  = 1'(env.random(0, 1));
+      write.strb  = (k % 3 == 0) ? 4'hF : 4'(env.random(0, 15));
+      write.data  = $urandom();
+      env.xmask_writes.push_back(write);
+      env.xmask = env.apply_xmask_write(env.xmask, write);
+      if (k % 2 == 0) env.tick();
+      if (k % 8 == 7) begin
+        env.ticks(2);
+        for (int b = 0; b < 2; b++) begin
+          for (int half = 0; half < 2; half++) begin
+            bit [63:0] wide;
+            wide = 64'(env.xmask[b]);
+            env.reg_access(0, XMASK_BASE + XMASK_BANK_STRIDE * b + 4 * half, 0, 4'hF, value, err);
+            env.check(!err && value == wide[32*half+:32], $sformatf(
+                      "X-mask %0d half %0d reads %h, expected %h", b, half, value,
+                      wide[32*half+:32]));
+          end
+        end
+      end
+    end
+
+    // Writes on the configuration bus and reads of other nodes
+    env.reg_access(1, XMASK_BASE, 32'hFFFF_FFFF, 4'hF, value, err, 1'b0);
+    env.reg_access(1, XMASK_BASE + XMASK_BANK_STRIDE + 4, 32'hFFFF_FFFF, 4'hF, value, err, 1'b0);
+    env.reg_access(0, XMASK_BASE + 8, 0, 4'hF, value, err, 1'b0);
+    env.reg_access(0, XMASK_BASE - 8, 0, 4'hF, value, err, 1'b0);
+    env.reg_access(0, XMASK_BASE + 2, 0, 4'hF, value, err, 1'b0);
+    env.reg_access(0, XMASK_BASE - 'h100, 0, 4'hF, value, err, 1'b0);
+    env.reg_access(0, XMASK_BASE + 'h800, 0, 4'hF, value, err, 1'b0);
+    for (int b = 0; b < 2; b++) begin
+      bit [63:0] wide;
+      wide = 64'(env.xmask[b]);
+      env.reg_access(0, XMASK_BASE + XMASK_BANK_STRIDE * b, 0, 4'hF, value, err);
+      env.check(!err && value == wide[31:0], $sformatf(
+                "X-mask %0d changed by a bus write or a read of another node: %h", b, value));
+    end
+    env.end_test();
+  endtask
+
   task automatic test_lencheck();
     env.begin_test("length check");
     env.set_bank(0, 3 * W, 12);
@@ -254,8 +314,8 @@ module tb_node;
       env.random_compressed_bank(0, n % 2 == 1, env.random(1, 4));
       env.random_compressed_bank(1, n < 2, env.random(1, 4));
       for (int c = 0; c < CHAINS; c++) begin
-        env.nmap[0].xmask[c] = (c % 2 == n % 2);
-        env.nmap[1].xmask[c] = (c % 2 != n % 2);
+        env.xmask[0][c] = (c % 2 == n % 2);
+        env.xmask[1][c] = (c % 2 != n % 2);
       end
       env.ticks(2);
       env.program_lengths(0, 1'b0);
@@ -303,11 +363,11 @@ module tb_node;
     env.begin_test("unknown chains taken out by the X-mask");
     for (int n = 0; n < 4; n++) begin
       env.random_compressed_bank(0, n % 2 == 1, env.random(1, 24));
-      env.nmap[0].xmask[env.random(0, int'(env.nmap[0].count)-1)] = 1'b1;
+      env.xmask[0][env.random(0, int'(env.nmap[0].count)-1)] = 1'b1;
       env.set_map(1, 1'b0, 1'b0, 1, 0);
       env.ticks(2);
       env.program_lengths(0, 1'b0);
-      for (int c = 0; c < CHAINS; c++) env.core.unknown[c] = env.nmap[0].xmask[c];
+      for (int c = 0; c < CHAINS; c++) env.core.unknown[c] = env.xmask[0][c];
       start_traffic();
       run_traffic(env.random(4, 8), 3, 10, 0, 10, 0);
       stop_traffic();
@@ -330,8 +390,8 @@ module tb_node;
     count = (env.nmap[0].count < env.nmap[1].count) ? int'(env.nmap[0].count) :
         int'(env.nmap[1].count);
     x_chain = env.random(0, count - 1);
-    env.nmap[0].xmask = '0;
-    env.nmap[1].xmask[x_chain] = 1'b1;
+    env.xmask[0] = '0;
+    env.xmask[1][x_chain] = 1'b1;
     env.ticks(2);
     env.program_lengths(0, 1'b0);
     env.write_length(x_chain, int'(env.bank[0].patlen));
@@ -466,6 +526,52 @@ module tb_node;
       stop_traffic();
       env.check_registers();
     end
+    env.end_test();
+  endtask
+
+  // The clear of a NODE_CTRL write lands from three cycles before to three
+  // cycles after the cycle in which the node counts a FIRST frame. The write
+  // that starts in cycle X clears in X + 3, and the frame start issued in
+  // cycle F is counted in F + 3. A clear in that cycle wins, so the frame is
+  // not counted and its log entries carry pattern number 0, as do those of a
+  // later clear. Only a clear ahead of the count leaves the frame number 1.
+  task automatic test_clear_at_first();
+    env.begin_test("clear in the cycle of a FIRST frame count");
+    env.set_bank(0, 3 * W, 8);
+    env.set_map(0, 1'b1, 1'b1, W, 0);
+    env.set_bank(1, 3 * W, 8);
+    env.set_map(1, 1'b1, 1'b1, W, 0);
+    env.ticks(2);
+    env.program_lengths(0, 1'b0);
+    start_traffic();
+    env.mask_percent = 100;
+    run_traffic(2, 1, 0, 0, 0, 0);
+    for (int lag = -3; lag <= 3; lag++) begin
+      int first_at;
+      int expected;
+      env.wait_quiet();
+      env.reg_write(OFF_CTRL, 1);
+      env.idle_percent = 0;
+      first_at = vif.cycle + 4;
+      env.block_until = first_at;
+      env.add_pattern(0, 1, 1'b1, -1, 60, -1);
+      env.ticks(first_at + lag - vif.cycle);
+      env.reg_write(OFF_CTRL, 1);
+      env.idle_percent = 30;
+      env.wait_quiet();
+      env.check(env.first_issued_at == first_at, $sformatf(
+                "lag %0d: the FIRST frame started in cycle %0d, not %0d", lag,
+                env.first_issued_at, first_at));
+      expected = (lag < 0) ? 1 : 0;
+      env.check(env.log_committed.size() > 0, $sformatf("lag %0d: no log entry", lag));
+      if (env.log_committed.size() > 0)
+        env.check(env.log_committed[0].pattern == expected, $sformatf(
+                  "lag %0d: first log entry of pattern %0d, expected %0d", lag,
+                  env.log_committed[0].pattern, expected));
+      env.check_registers();
+    end
+    env.mask_percent = 85;
+    stop_traffic();
     env.end_test();
   endtask
 
@@ -632,6 +738,7 @@ module tb_node;
     env.do_reset();
 
     test_registers();
+    test_xmask_registers();
     test_lencheck();
     test_traffic("stream mode", 6, 1'b0, 1'b0, 0, 0, 10, 1'b0);
     test_traffic("compare mode", 6, 1'b1, 1'b1, 8, 0, 15, 1'b0);
@@ -646,6 +753,7 @@ module tb_node;
     test_timeout();
     test_disabled_bank();
     test_log_and_clear();
+    test_clear_at_first();
     test_saturation();
     test_out_saturation();
     test_skip_after_wrap();

@@ -11,6 +11,7 @@ interface tb_node_if (
   sw_build_pkg::cmd_t            cmd;
   sw_build_pkg::bank_t     [1:0] bank;
   sw_build_pkg::nmap_t     [1:0] nmap;
+  sw_build_pkg::xmask_wr_t       xmask_wr;
   sw_build_pkg::core_req_t       core_req;
   sw_build_pkg::core_rsp_t       core_rsp;
   sw_build_pkg::nstat_t          stat;

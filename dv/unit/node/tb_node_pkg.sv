@@ -29,6 +29,10 @@ package tb_node_pkg;
   localparam int unsigned OFF_OUT_FAIL_COUNT = 'h500;
   localparam int unsigned OFF_LOG = 'h800;
 
+  // X-mask registers of this node in the slot scheduler's window
+  localparam int unsigned XMASK_BASE = 32'h01200 + 8 * NODE_INDEX;
+  localparam int unsigned XMASK_BANK_STRIDE = 'h400;
+
   // Decompressor constants, tables 8.6a and 8.6b of the interface
   // specification in its row order
   localparam int unsigned RING_BITS = 32;
@@ -113,6 +117,7 @@ package tb_node_pkg;
   typedef bit [CHAINS-1:0] vec_t;
   typedef bit [CH_MAX-1:0] out_t;
   typedef bit [P_MAX-1:0] packet_t;
+  typedef vec_t mask_pair_t[2];
 
   typedef struct {
     int   pattern;
@@ -260,6 +265,9 @@ package tb_node_pkg;
     // Configuration
     bank_t                             bank                 [     2];
     nmap_t                             nmap                 [     2];
+    vec_t                              xmask                [     2];
+    vec_t                              node_xmask           [     2];
+    xmask_wr_t                         xmask_writes         [     $];
     int                                len                  [CHAINS];
     bit                                any_in_use;
 
@@ -279,6 +287,7 @@ package tb_node_pkg;
     // Issue-order state
     int                                issue_bank;
     int                                issue_index;
+    int                                first_issued_at;
     record_t                           records              [     $];
 
     // Reference state, updated at the compare stage
@@ -338,6 +347,8 @@ package tb_node_pkg;
       for (int b = 0; b < 2; b++) begin
         bank[b] = '0;
         nmap[b] = '0;
+        xmask[b] = '0;
+        node_xmask[b] = '0;
       end
       for (int c = 0; c < CHAINS; c++) len[c] = 0;
       clear_at = -1;
@@ -385,7 +396,7 @@ package tb_node_pkg;
       outputs = '0;
       q = 1 << nmap[b].qlog;
       for (int c = 0; c < int'(nmap[b].count); c++) begin
-        if (!nmap[b].xmask[c]) outputs[c%q] ^= resp[c];
+        if (!xmask[b][c]) outputs[c%q] ^= resp[c];
       end
       return outputs;
     endfunction
@@ -461,6 +472,9 @@ package tb_node_pkg;
       vif.rst_n = 0;
       vif.cmd = '0;
       vif.cfg_req = '0;
+      vif.xmask_wr = '0;
+      xmask_writes.delete();
+      for (int b = 0; b < 2; b++) node_xmask[b] = '0;
       vif.lencheck_start = 0;
       vif.lencheck_bank = 0;
       vif.any_in_use = 0;
@@ -642,7 +656,7 @@ package tb_node_pkg;
           image = '0;
           image_unknown = '0;
           for (int c = 0; c < CHAINS; c++) begin
-            if (unknown[c] && !nmap[record.bank].xmask[c]) out_unknown[c%q] = 1'b1;
+            if (unknown[c] && !xmask[record.bank][c]) out_unknown[c%q] = 1'b1;
           end
           for (int j = 0; j < q; j++) begin
             out_fail[j] = unload_valid && nmap[record.bank].compare && record.mask[j] &&
@@ -767,6 +781,7 @@ package tb_node_pkg;
         vif.bank[b] = bank[b];
         vif.nmap[b] = nmap[b];
       end
+      drive_xmask();
       if (!traffic) return;
 
       if (items.size() > 0 && now >= block_until && random(0, 99) >= idle_percent) begin
@@ -801,6 +816,47 @@ package tb_node_pkg;
       end
     endfunction
 
+    // X-mask write bus. Queued beats go first, one per cycle. Otherwise a
+    // half that the node does not hold as the tests set it is written whole.
+    function void drive_xmask();
+      xmask_wr_t write;
+      write = '0;
+      if (xmask_writes.size() > 0) begin
+        write = xmask_writes.pop_front();
+      end else begin
+        for (int b = 0; b < 2 && !write.valid; b++) begin
+          for (int half = 0; half < 2 && !write.valid; half++) begin
+            bit [63:0] wanted;
+            bit [63:0] held;
+            wanted = 64'(xmask[b]);
+            held   = 64'(node_xmask[b]);
+            if (wanted[32*half+:32] != held[32*half+:32]) begin
+              write.valid = 1'b1;
+              write.node  = NODE_INDEX_W'(NODE_INDEX);
+              write.bank  = 1'(b);
+              write.half  = 1'(half);
+              write.strb  = 4'hF;
+              write.data  = wanted[32*half+:32];
+            end
+          end
+        end
+      end
+      if (write.valid) node_xmask = apply_xmask_write(node_xmask, write);
+      vif.xmask_wr = write;
+    endfunction
+
+    // X-masks after one write bus beat, for this node only
+    function automatic mask_pair_t apply_xmask_write(mask_pair_t masks, xmask_wr_t write);
+      bit [63:0] wide;
+      if (!write.valid || int'(write.node) != NODE_INDEX) return masks;
+      wide = 64'(masks[write.bank]);
+      for (int i = 0; i < 4; i++) begin
+        if (write.strb[i]) wide[32*write.half+8*i+:8] = write.data[8*i+:8];
+      end
+      masks[write.bank] = vec_t'(wide);
+      return masks;
+    endfunction
+
     function void issue(item_t item, int now);
       record_t record;
       cmd_t cmd;
@@ -810,7 +866,10 @@ package tb_node_pkg;
       record.cmd = cmd;
       record.psn = (item.ends_psn >= 0) ? item.ends_psn : item.resolve_first;
       if (cmd.frame) issue_bank = int'(cmd.bank);
-      if (cmd.frame && cmd.first) issue_index = 0;
+      if (cmd.frame && cmd.first) begin
+        issue_index = 0;
+        first_issued_at = now;
+      end
       record.bank = issue_bank;
       record.enabled = nmap[issue_bank].enable;
       record.shift = cmd.ends && record.enabled;
@@ -1305,6 +1364,7 @@ package tb_node_pkg;
 
     function void set_map(int b, bit enable, bit compare, int count, int offset);
       nmap[b] = '0;
+      xmask[b] = '0;
       nmap[b].enable = enable;
       nmap[b].compare = compare;
       nmap[b].count = CCOUNT_W'(count);
@@ -1352,8 +1412,8 @@ package tb_node_pkg;
       nmap[b].compress = 1'b1;
       nmap[b].channels = 4'(m);
       nmap[b].qlog = 2'(qlog);
-      for (int c = 0; c < CHAINS; c++) nmap[b].xmask[c] = (random(0, 3) == 0);
-      if (random(0, 2) == 0) nmap[b].xmask = '0;
+      for (int c = 0; c < CHAINS; c++) xmask[b][c] = (random(0, 3) == 0);
+      if (random(0, 2) == 0) xmask[b] = '0;
     endfunction
 
     task automatic program_lengths(int b, bit short_unused);

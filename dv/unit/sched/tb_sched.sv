@@ -54,6 +54,7 @@ module tb_sched;
 
   typedef sw_build_pkg::bank_t bank_t;
   typedef sw_build_pkg::nmap_t nmap_t;
+  typedef sw_build_pkg::xmask_wr_t xmask_wr_t;
 
   // ==========================================================================
   // Design
@@ -65,6 +66,7 @@ module tb_sched;
   sw_cfg_rsp_t                      cfg_rsp;
   bank_t       [1:0]                bank;
   nmap_t       [1:0][NODES-1:0]     nmap;
+  xmask_wr_t                        xmask_wr;
   logic        [1:0]                in_use;
   logic                             accept_valid;
   logic                             accept_bank;
@@ -80,9 +82,10 @@ module tb_sched;
   sw_slot_sched #(
       .CFG      (CFG),
       .bank_t   (bank_t),
-      .nmap_t   (nmap_t),
-      .cfg_req_t(sw_cfg_req_t),
-      .cfg_rsp_t(sw_cfg_rsp_t)
+      .nmap_t    (nmap_t),
+      .xmask_wr_t(xmask_wr_t),
+      .cfg_req_t (sw_cfg_req_t),
+      .cfg_rsp_t (sw_cfg_rsp_t)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -90,6 +93,7 @@ module tb_sched;
       .cfg_rsp       (cfg_rsp),
       .bank          (bank),
       .nmap          (nmap),
+      .xmask_wr      (xmask_wr),
       .in_use        (in_use),
       .accept_valid  (accept_valid),
       .accept_bank   (accept_bank),
@@ -274,6 +278,78 @@ module tb_sched;
   end
 
   // ==========================================================================
+  // Nodes' side of the X-masks
+  // ==========================================================================
+
+  // The nodes hold the X-masks written over the write bus and answer reads
+  // of XMASK_LO and XMASK_HI three cycles after the request, where the
+  // scheduler must stay silent. bus_rsp is the answer that the register
+  // block would see.
+  logic        [63:0] node_xmask      [2][NODES];
+  int                 xmask_beats;
+  int                 beat_cycle;
+  xmask_wr_t          last_beat;
+  sw_cfg_rsp_t        node_rsp;
+  sw_cfg_rsp_t        bus_rsp;
+  bit                 node_read_held;
+  int                 node_read_wait;
+  logic        [ 1:0] busy_now;
+  logic        [ 1:0] busy_before;
+
+  assign bus_rsp = cfg_rsp | node_rsp;
+
+  function automatic bit node_read(sw_cfg_req_t request);
+    logic [11:0] offset;
+    offset = request.addr[11:0];
+    return request.valid === 1'b1 && !request.write && request.addr[19:12] == 8'h01 &&
+        !offset[11] && offset[9] && offset[1:0] == 2'b00 && int'(offset[8:3]) < NODES;
+  endfunction
+
+  always @(negedge clk) begin
+    busy_before = busy_now;
+    busy_now    = u_dut.busy;
+    if (rst_n !== 1'b1) begin
+      for (int b = 0; b < 2; b++) for (int n = 0; n < NODES; n++) node_xmask[b][n] = '0;
+    end else if (xmask_wr.valid === 1'b1) begin
+      logic [63:0] word;
+      xmask_beats++;
+      beat_cycle = cycle_count;
+      last_beat  = xmask_wr;
+      if (int'(xmask_wr.node) >= NODES) begin
+        error($sformatf("X-mask write for node %0d beyond the last node", xmask_wr.node));
+      end else begin
+        word = node_xmask[xmask_wr.bank][xmask_wr.node];
+        for (int i = 0; i < 4; i++)
+          if (xmask_wr.strb[i]) word[32*xmask_wr.half+8*i+:8] = xmask_wr.data[8*i+:8];
+        node_xmask[xmask_wr.bank][xmask_wr.node] = word & MASK_CHAINS;
+      end
+    end else if (xmask_wr.valid !== 1'b0) begin
+      error("X-mask write bus valid unknown");
+    end
+  end
+
+  always @(posedge clk) begin
+    node_rsp <= '0;
+    if (rst_n !== 1'b1 || !node_read(cfg_req)) begin
+      node_read_held = 1'b0;
+    end else begin
+      if (cfg_rsp.ready === 1'b1) error($sformatf("scheduler answered a read of %h", cfg_req.addr));
+      if (!node_read_held) begin
+        node_read_held = 1'b1;
+        node_read_wait = 2;
+      end else if (node_read_wait > 0) begin
+        node_read_wait--;
+        if (node_read_wait == 0) begin
+          logic [63:0] word;
+          word = node_xmask[cfg_req.addr[10]][cfg_req.addr[8:3]];
+          node_rsp.ready <= 1'b1;
+          node_rsp.rdata <= cfg_req.addr[2] ? word[63:32] : word[31:0];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Header acceptance
   // ==========================================================================
 
@@ -295,6 +371,7 @@ module tb_sched;
   int last_ready_cycle;
   int last_request_cycle;
   logic [1:0] in_use_at_ready;
+  logic [1:0] busy_at_take;
 
   task automatic cycle();
     @(negedge clk);
@@ -312,8 +389,8 @@ module tb_sched;
     waited             = 0;
     forever begin
       #1;
-      if (cfg_rsp.ready === 1'b1) break;
-      if (cfg_rsp.ready !== 1'b0) error("ready unknown");
+      if (bus_rsp.ready === 1'b1) break;
+      if (bus_rsp.ready !== 1'b0) error("ready unknown");
       if (waited > BUS_WATCHDOG) begin
         error($sformatf("watchdog: no ready for %h in %0d cycles", cfg_req.addr, BUS_WATCHDOG));
         break;
@@ -321,13 +398,14 @@ module tb_sched;
       cycle();
       waited++;
     end
-    rdata            = cfg_rsp.rdata;
-    err              = cfg_rsp.err;
+    rdata            = bus_rsp.rdata;
+    err              = bus_rsp.err;
     last_ready_cycle = cycle_count;
     in_use_at_ready  = in_use;
+    busy_at_take     = busy_before;
     cycle();
     cfg_req = '0;
-    if (cfg_rsp.ready === 1'b1) error("ready longer than one cycle");
+    if (bus_rsp.ready === 1'b1) error("ready longer than one cycle");
     cycle();
   endtask
 
@@ -351,8 +429,10 @@ module tb_sched;
     logic [31:0] rdata;
     bit          err;
     bit          refuse;
+    int          beats_before;
+    beats_before = xmask_beats;
     bus(1'b1, bank_reg(b, offset), data, strb, rdata, err);
-    refuse = in_use_at_ready[b] === 1'b1 || accept_seen_at_ready(b);
+    refuse = in_use_at_ready[b] === 1'b1 || accept_seen_at_ready(b) || busy_at_take[b] === 1'b1;
 
     // Against a header acceptance the answer may go either way, but a
     // taken write must already have cleared VALID where the header saw it.
@@ -365,6 +445,7 @@ module tb_sched;
     if (race) refuse = err === 1'b1;
     if (err !== refuse)
       error($sformatf("write of bank %0d offset %h: err %b, expected %b", b, offset, err, refuse));
+    check_xmask_beat(b, offset, data, strb, !refuse && offset >= REG_XMASK, beats_before);
     if (refuse) return;
     if (offset >= REG_XMASK) begin
       int          n;
@@ -387,6 +468,25 @@ module tb_sched;
     model_valid[b]  = 1'b0;
     result_known[b] = 1'b0;
   endtask
+
+  // An accepted X-mask write leaves on the write bus in the cycle of its
+  // answer, and every other write leaves nothing there
+  function automatic void check_xmask_beat(int b, int offset, logic [31:0] data, logic [3:0] strb,
+                                           bit expected, int beats_before);
+    if (xmask_beats != beats_before + int'(expected)) begin
+      error($sformatf("write of bank %0d offset %h: %0d X-mask beats, expected %0d", b, offset,
+                      xmask_beats - beats_before, expected));
+    end else if (expected) begin
+      if (beat_cycle != last_ready_cycle)
+        error($sformatf("X-mask beat in cycle %0d, answer in cycle %0d", beat_cycle,
+                        last_ready_cycle));
+      if (int'(last_beat.node) != (offset - REG_XMASK) / 8 || last_beat.bank !== 1'(b) ||
+          last_beat.half !== 1'((offset / 4) % 2) || last_beat.strb !== strb ||
+          last_beat.data !== data)
+        error($sformatf("X-mask beat %p for bank %0d offset %h, data %h, strobes %b", last_beat,
+                        b, offset, data, strb));
+    end
+  endfunction
 
   function automatic logic [31:0] expected_word(int b, int offset);
     if (offset >= REG_XMASK)
@@ -428,7 +528,7 @@ module tb_sched;
         code = field(status, 8 + 4 * b, 4);
         if (code != model_err[b])
           error($sformatf("%s: ERR%0d %0d, expected %0d", label, b, code, model_err[b]));
-        if (model_err[b] >= ERR_COUNT && field(status, 16 + 8 * b, 6) != model_node[b])
+        if (model_err[b] != ERR_NONE && field(status, 16 + 8 * b, 6) != model_node[b])
           error($sformatf("%s: ERR_NODE%0d %0d, expected %0d", label, b, field(status, 16 + 8 * b,
                                                                                6), model_node[b]));
       end
@@ -452,9 +552,9 @@ module tb_sched;
                                  nmap[b][n].channels != field(reg_map[b][n], 24, 4) ||
                                  nmap[b][n].qlog != field(reg_map[b][n], 28, 2))))
         error($sformatf("nmap[%0d][%0d] differs from NODE_MAP %h", b, n, reg_map[b][n]));
-      if (reg_map[b][n][31] && 64'(nmap[b][n].xmask) !== reg_xmask[b][n])
-        error($sformatf("nmap[%0d][%0d].xmask %h, expected %h", b, n, nmap[b][n].xmask,
-                        reg_xmask[b][n]));
+      if (node_xmask[b][n] !== reg_xmask[b][n])
+        error($sformatf("X-mask of node %0d in bank %0d is %h at the nodes, expected %h", n, b,
+                        node_xmask[b][n], reg_xmask[b][n]));
     end
   endtask
 
@@ -1262,6 +1362,205 @@ module tb_sched;
     end
   endtask
 
+
+  // ==========================================================================
+  // Races
+  // ==========================================================================
+
+  function automatic void model_commit(int b);
+    int code;
+    int node;
+    validate(b, code, node);
+    model_err[b]    = code;
+    model_node[b]   = node;
+    model_valid[b]  = code == ERR_NONE;
+    result_known[b] = 1'b1;
+    code_count[code]++;
+  endfunction
+
+  // Polls BANK_STATUS until neither bank is busy, then checks it
+  task automatic await_idle(string label);
+    logic [31:0] status;
+    int          start;
+    start = cycle_count;
+    do begin
+      read_status(status);
+      if (cycle_count - start > BUSY_WATCHDOG) begin
+        error($sformatf("%s: watchdog, validation never ended", label));
+        break;
+      end
+    end while (status[3:2] !== 2'b00);
+    check_status(label);
+    for (int b = 0; b < 2; b++) check_outputs(b);
+  endtask
+
+  // A bank register write, an X-mask write, a commit of the bank and a commit
+  // of both banks, each swept over the bank's validation from its first cycle
+  // to past its end. Each is refused with no effect while BUSY is set in the
+  // cycle that takes it, and taken after. Both outcomes must occur in every
+  // sweep.
+  task automatic validation_races();
+    logic [31:0] maps[NODES];
+    logic [31:0] rdata;
+    bit          err;
+    int          span;
+    int          refused[4];
+    int          taken[4];
+    string       kinds[4] = '{"bank register write", "X-mask write", "commit", "commit of both banks"};
+    clear_maps(maps);
+    for (int n = 0; n < node_count; n++) for (int c = 0; c < chain_count; c++) chain_len[n][c] = 1;
+    maps[NODES-1] = map_word(1'b1, 1'b0, 1, 0);
+    span = LEN_WAIT + NODES + 6;
+    for (int b = 0; b < 2; b++) begin
+      refused = '{0, 0, 0, 0};
+      taken   = '{0, 0, 0, 0};
+      load_bank(1 - b, W, 1, 0, maps);
+      for (int delay = 0; delay <= span; delay++) begin
+        for (int kind = 0; kind < 4; kind++) begin
+          load_bank(b, W, 1, 0, maps);
+          bus(1'b1, REG_CTRL, 32'd1 << b, 4'hF, rdata, err);
+          if (err !== 1'b0) error($sformatf("commit of bank %0d refused before the race", b));
+          model_commit(b);
+          repeat (delay) cycle();
+          case (kind)
+            0: write_bank(b, REG_L, 32'(draw(1, 65535)));
+            1: write_bank(b, REG_XMASK + 8 * (NODES - 1), $urandom(), 4'($urandom()));
+            default: begin
+              logic [1:0] banks;
+              banks = (kind == 2) ? 2'b01 << b : 2'b11;
+              bus(1'b1, REG_CTRL, {30'd0, banks}, 4'hF, rdata, err);
+              if (err !== busy_at_take[b])
+                error($sformatf("commit %b with BUSY%0d %b when taken: err %b", banks, b,
+                                busy_at_take[b], err));
+              if (err === 1'b0) for (int k = 0; k < 2; k++) if (banks[k]) model_commit(k);
+            end
+          endcase
+          if (busy_at_take[b] === 1'b1) refused[kind]++;
+          else taken[kind]++;
+          await_idle($sformatf("%s %0d cycles into the validation of bank %0d", kinds[kind], delay,
+                               b));
+          if (kind < 2) read_check(b, (kind == 0) ? REG_L : REG_XMASK + 8 * (NODES - 1));
+        end
+      end
+      for (int kind = 0; kind < 4; kind++) begin
+        $display("  %s against the validation of bank %0d: %0d refused, %0d taken", kinds[kind], b,
+                 refused[kind], taken[kind]);
+        if (refused[kind] == 0 || taken[kind] == 0)
+          error($sformatf("%s sweep of bank %0d did not straddle the validation", kinds[kind], b));
+      end
+      verdict($sformatf("writes and commits during the validation of bank %0d", b));
+    end
+  endtask
+
+  // A commit of both banks is refused whole when one of them is in use, busy
+  // or named by a header accepted in the cycle that takes it, and then leaves
+  // the other bank as it was.
+  task automatic two_bank_commit_races();
+    logic [31:0] maps[NODES];
+    logic [31:0] rdata;
+    logic [31:0] status_before;
+    logic [31:0] status_after;
+    bit          err;
+    clear_maps(maps);
+    maps[0] = map_word(1'b1, 1'b0, 1, 0);
+    chain_len[0][0] = 1;
+
+    // One bank in use, the other written since its last commit
+    for (int b = 0; b < 2; b++) begin
+      load_bank(0, W, 1, 0, maps);
+      load_bank(1, W, 1, 0, maps);
+      commit(2'b11, "valid banks before a two-bank commit");
+      write_bank(1 - b, REG_L, 2);
+      read_status(status_before);
+      in_use[b] = 1'b1;
+      bus(1'b1, REG_CTRL, 32'd3, 4'hF, rdata, err);
+      if (err !== 1'b1) error($sformatf("commit of both banks taken with bank %0d in use", b));
+      read_status(status_after);
+      if (status_after[3:2] !== 2'b00 || status_after[1:0] !== status_before[1:0] ||
+          status_after[29:8] !== status_before[29:8])
+        error($sformatf("refused commit with bank %0d in use changed BANK_STATUS from %h to %h", b,
+                        status_before, status_after));
+      in_use[b] = 1'b0;
+      check_status($sformatf("two-bank commit refused, bank %0d in use", b));
+      commit(2'b01 << (1 - b), "commit of the written bank alone");
+      verdict($sformatf("two-bank commit with bank %0d in use", b));
+    end
+
+    // One bank busy
+    for (int b = 0; b < 2; b++) begin
+      write_bank(1 - b, REG_L, 3);
+      bus(1'b1, REG_CTRL, 32'd1 << b, 4'hF, rdata, err);
+      if (err !== 1'b0) error($sformatf("commit of bank %0d refused", b));
+      model_commit(b);
+      bus(1'b1, REG_CTRL, 32'd3, 4'hF, rdata, err);
+      if (err !== 1'b1 || busy_at_take[b] !== 1'b1)
+        error($sformatf("commit of both banks with bank %0d busy: err %b, BUSY %b", b, err,
+                        busy_at_take[b]));
+      read_status(status_after);
+      if (status_after[3-b] !== 1'b0 || status_after[1-b] !== 1'b0)
+        error($sformatf("refused two-bank commit started bank %0d: BANK_STATUS %h", 1 - b,
+                        status_after));
+      await_idle($sformatf("two-bank commit refused, bank %0d busy", b));
+      verdict($sformatf("two-bank commit with bank %0d busy", b));
+    end
+
+    // A header naming one bank accepted in the cycles around the commit
+    for (int named = 0; named < 2; named++) begin
+      for (int offset = 0; offset <= 6; offset++) begin
+        load_bank(0, W, 1, 0, maps);
+        load_bank(1, W, 1, 0, maps);
+        commit(2'b11, "valid banks before a two-bank commit against an acceptance");
+        fork
+          bus(1'b1, REG_CTRL, 32'd3, 4'hF, rdata, err);
+          begin
+            repeat (offset) cycle();
+            accept_valid = 1'b1;
+            accept_bank  = 1'(named);
+            cycle();
+            accept_valid     = 1'b0;
+            in_use[named]    = 1'b1;
+          end
+        join
+        if (err === 1'b0 && accept_cycle[named] >= last_request_cycle && valid_at_accept[named])
+          error($sformatf("two-bank commit taken, but a header accepted in cycle %0d saw bank %0d valid",
+                          accept_cycle[named], named));
+        if (err === 1'b1 && (accept_cycle[named] < last_request_cycle ||
+                             accept_cycle[named] > last_ready_cycle) && !in_use_at_ready[named])
+          error($sformatf("two-bank commit refused with no acceptance of bank %0d during it", named));
+        repeat (3) cycle();
+        read_status(status_after);
+        if (err === 1'b1 && status_after[3:2] !== 2'b00)
+          error($sformatf("refused two-bank commit left a bank busy: BANK_STATUS %h", status_after));
+        if (err === 1'b0) begin
+          model_commit(0);
+          model_commit(1);
+        end
+        in_use = '0;
+        await_idle($sformatf("two-bank commit, bank %0d accepted %0d cycles after the request",
+                             named, offset));
+      end
+      verdict($sformatf("two-bank commit against an acceptance of bank %0d", named));
+    end
+  endtask
+
+  // ERR_NODE reads zero after rule 1 or 2 fails, also where the bank's
+  // previous validation left another node there
+  task automatic err_node_races();
+    logic [31:0] maps[NODES];
+    for (int b = 0; b < 2; b++) begin
+      clear_maps(maps);
+      maps[NODES-1] = map_word(1'b1, 1'b0, 0, 0);
+      directed_bank($sformatf("count error at the last node of bank %0d", b), b, W, 1, maps,
+                    ERR_COUNT, NODES - 1);
+      directed_bank($sformatf("rule 1 after a node error in bank %0d", b), b, W - 1, 1, maps,
+                    ERR_PLEN);
+      directed_bank($sformatf("node error again in bank %0d", b), b, W, 1, maps, ERR_COUNT,
+                    NODES - 1);
+      directed_bank($sformatf("rule 2 after a node error in bank %0d", b), b, W, 0, maps,
+                    ERR_PATLEN);
+    end
+  endtask
+
   // ==========================================================================
   // Run
   // ==========================================================================
@@ -1290,6 +1589,9 @@ module tb_sched;
 
     directed();
     directed_compress();
+    validation_races();
+    two_bank_commit_races();
+    err_node_races();
     random_banks();
 
     // Reset in mid-validation

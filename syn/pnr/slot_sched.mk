@@ -9,8 +9,4 @@ RTL_LIST               = rtl/sched/sw_slot_sched.f
 # The reset ports carry the chip's synchronized resets.
 export SYNC_RESET_PORTS = 1
 
-# The X-masks of both banks leave on 9,087 ports, which need a die perimeter
-# of about 8,700 um. At the default 40 % utilization it is 6,326 um.
-export CORE_UTILIZATION = 18
-
 include $(dir $(lastword $(MAKEFILE_LIST)))common.mk

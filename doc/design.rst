@@ -515,8 +515,8 @@ position receives at most one channel in the tables, so no XOR is needed for
 the injection itself. The expected value and mask of output j are taken from
 slot bits m + 2j and m + 2j + 1 by a shift over m, and travel in the low
 CH_MAX bits of the stage 2 and stage 3 expected and mask registers. The
-X-mask is read at stage 3 from the scheduler's map of the frame's bank,
-which does not change while the bank is in use.
+X-mask of the shift's bank is read at stage 3 from the node's own X-mask
+registers (section 3.6.2), which do not change while the bank is in use.
 
 The following table gives the XOR levels that compression adds to each path,
 for the large build and the small build.
@@ -563,6 +563,67 @@ follow the rules of the chain counts in a set of CH_MAX counters of their own.
 
 The node's cells before and after compression are given per submodule in
 the synthesis document (section 4.1).
+
+3.6.2 X-mask storage
+~~~~~~~~~~~~~~~~~~~~
+
+Each node holds the X-masks of both banks in ``sw_node_regs``, two registers
+of C_MAX bits that reset to zero. The slot scheduler keeps the decision on an
+X-mask write with the other bank registers. It takes or refuses the write
+under the bank rules (bank not in use, not busy and not named by a header
+accepted in the cycle that takes the write), answers it on the configuration
+bus and clears the bank's VALID bit when it takes it, as for any bank
+register write. It stores no X-mask bit.
+
+A taken write leaves the scheduler on the X-mask write bus ``xmask_wr``
+(``xmask_wr_t``), which is registered in the scheduler in the cycle of the
+answer and reaches every node without a tree. The table lists its fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits, large and small
+     - Content
+   * - ``valid``
+     - 1
+     - A taken write, for one cycle
+   * - ``node``
+     - 6, 3
+     - Node index n of the register
+   * - ``bank``
+     - 1
+     - Bank of the register
+   * - ``half``
+     - 1
+     - XMASK_HI (chains 63 to 32) when set, XMASK_LO when clear
+   * - ``strb``
+     - 4
+     - Byte strobes of the write
+   * - ``data``
+     - 32
+     - Write data
+
+The node whose index matches applies the strobes to its register of the
+bank, from chain 32 x ``half`` up, and stores no bit from C_MAX up. The
+bus is a registered broadcast rather than a copy of the configuration tree.
+Each node takes it into an index compare and the enables of its X-mask
+flops only, a lighter load than the map fields that already reach every
+node from the scheduler's registers, while a fan-out tree would add a flop
+copy of the bus per tree node. The write lands in the node two cycles after
+the scheduler took it. No frame can use the bank in those cycles, because
+its VALID bit is clear until a commit and a validation of at least
+C_MAX + 4 cycles, so the compactor sees the same mask as if the scheduler
+held it.
+
+The node answers reads of its XMASK_LO and XMASK_HI at their addresses in
+the scheduler's window, through the configuration response tree, and the
+scheduler stays silent on those reads. Writes to these addresses and reads
+of a node index beyond the last node are answered by the scheduler, so every
+access is answered once. The register block puts its next request on the
+bus no earlier than two cycles after an answer, and the request needs T_L
+more cycles to reach a node, so a read that follows a write finds the write
+landed.
 
 3.7 Egress
 ----------
@@ -787,7 +848,9 @@ held until the addressed unit answers with one cycle of ``ready`` in
 ``sw_cfg_rsp_t``. A node answers three cycles after ``valid`` reaches it and
 takes no new request until ``valid`` has been low. Each unit decodes its own window, and the register block
 answers itself for unmapped addresses. The request reaches the nodes through a
-register tree and their answers return through an OR tree.
+register tree and their answers return through an OR tree. Each node also
+answers the reads of its X-mask registers in the slot scheduler's window
+(section 3.6.2).
 
 6 Chain Length Check
 ====================

@@ -415,7 +415,9 @@ The block holds two slot map banks. Each bank contains the packet width P,
 the pattern length L, the frame packet limit and, for every node, an enable,
 a mode, a chain count, a slot offset, the channel count m, the output count
 q and an X-mask of C_MAX bits. The chain lengths are not banked. They are
-node registers (section 13.4).
+node registers (section 13.4). Every node holds its own X-masks of both
+banks, but they are addressed, written and protected as bank registers
+(sections 5.3 and 13.3).
 
 A map entry with COMPRESS clear ignores M, Q and the X-mask. A map written
 without the compression fields therefore validates and behaves as a stream or
@@ -475,9 +477,11 @@ commits neither bank when one of them is in use or busy. A write to a
 CHAIN_LEN register is refused while either bank is in use, and an accepted
 CHAIN_LEN write clears the VALID bit of both banks.
 
-The X-mask registers are bank registers like the map entries. A node can
-therefore join through one bank with a new X-mask while the other bank is in
-use.
+The X-mask registers are bank registers like the map entries. An X-mask
+write is taken or refused under the rules above, including the refusal in
+the cycle of a header acceptance, and a taken X-mask write clears the bank's
+VALID bit. A node can therefore join through one bank with a new X-mask
+while the other bank is in use.
 
 6 Frame Delineation
 ===================
@@ -1309,12 +1313,12 @@ are shared by both banks. The table lists the registers.
    * - 0x200 + 0x400b + 8n
      - XMASK_LO
      - RW
-     - X-mask of chains 31 to 0 of node n
+     - X-mask of chains 31 to 0 of node n, held in node n
    * - 0x204 + 0x400b + 8n
      - XMASK_HI
      - RW
-     - X-mask of chains 63 to 32 of node n. The small build stores no bits
-       and reads zero, but a write follows the bank rules.
+     - X-mask of chains 63 to 32 of node n, held in node n. The small build
+       stores no bits and reads zero, but a write follows the bank rules.
    * - 0x800
      - BANK_CTRL
      - WO
@@ -1325,7 +1329,9 @@ are shared by both banks. The table lists the registers.
      - [0] VALID0, [1] VALID1, [2] BUSY0, [3] BUSY1, [4] IN_USE0, [5] IN_USE1,
        [11:8] ERR0, [15:12] ERR1, [21:16] ERR_NODE0, [29:24] ERR_NODE1
 
-All bank registers reset to zero.
+All bank registers reset to zero. A read of XMASK_LO or XMASK_HI is answered
+by node n and takes as long as a read of a node register. A write to either
+is decided with the other bank registers under the rules of section 5.3.
 
 13.4 Node registers
 -------------------

@@ -288,7 +288,8 @@ queues that now hold the capture-window lag once for all nodes.
 
 Scan compression adds the ring, the XOR trees of the phase shifter and the
 compactor and the output fail counts to every node, and both banks'
-X-masks to the slot scheduler, which carries them to the nodes. The table
+X-masks to the slot scheduler, which carried them to the nodes until they
+were moved into the nodes (section 4.2). The table
 gives one large-build node alone before and after compression, from ``make
 synth-unit UNIT=sw_node UNIT_LIST=rtl/node/sw_node.f`` at the slow corner.
 Synthesis moves the phase shifter's XOR trees out of ``sw_node_decomp``
@@ -382,6 +383,70 @@ there) and a slot width per mode.
 
 The sequencer's change is the window room check of section 5. No other
 unit's RTL changed.
+
+4.2 X-masks in the nodes
+------------------------
+
+The X-masks of both banks were moved from the slot scheduler into the nodes,
+and the scheduler forwards each taken X-mask write on a 45-bit write bus
+(large build). The table gives both units alone in the large build before
+the move (commit ec4fda9) and after it (commit 9b0cd26), from ``make
+synth-unit UNIT=sw_slot_sched UNIT_LIST=rtl/sched/sw_slot_sched.f`` and
+``make synth-unit UNIT=sw_node UNIT_LIST=rtl/node/sw_node.f`` at the slow
+corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Scheduler, before
+     - Scheduler, after
+     - Node, before
+     - Node, after
+   * - Cells
+     - 55,517
+     - 28,765
+     - 44,440
+     - 44,883
+   * - Flops
+     - 11,046
+     - 4,947
+     - 7,558
+     - 7,704
+   * - Ports
+     - 14
+     - 15
+     - 16
+     - 17
+   * - Port bits
+     - 9,087
+     - 2,988
+     - 800
+     - 717
+   * - Setup slack at 80 MHz, ideal clock (ns)
+     - 1.408
+     - 0.977
+     - 0.129
+     - -0.734
+   * - Setup slack at 80 MHz, no wires (ns)
+     - 4.345
+     - 4.359
+     - 2.959
+     - 2.531
+
+The scheduler lost 6,099 flops, the 6,144 X-mask bits less the 45 of the
+write bus register, and 6,099 port bits. Each node gained 146 flops, 128 of
+them X-mask bits, and its ``sw_node_regs`` grew from 6,801 to 7,365 cells.
+The 48 nodes of the large build therefore grow by about 21,300 cells
+against the scheduler's 26,752 fewer.
+
+The node misses the clock in this run by 0.734 ns at 19 endpoints. The
+failing paths are the two that were worst before the move, from the input
+ports through the adders of the map end registers (``nmap`` into
+``map_next_end``, 0.129 ns before) and of the remaining pattern length
+(``cmd`` into ``s1_remain``, 0.514 ns before). Their RTL did not change
+and holds no X-mask logic. The unit run times every input port 3.75 ns
+into the cycle.
 
 5 Timing Closure
 ================

@@ -43,7 +43,8 @@ for each build unless the table says otherwise.
        ``sw_pair_queue``
    * - ``sched``
      - ``tb_sched``
-     - ``sw_slot_sched``, with a model of the nodes' chain length check
+     - ``sw_slot_sched``, with a model of the nodes' chain length check and
+       of the nodes' side of the X-mask write bus and X-mask reads
    * - ``node``
      - ``tb_node``
      - ``sw_node``, ``sw_node_capture``, ``sw_node_cmp``, ``sw_node_regs``,
@@ -1116,7 +1117,24 @@ The decompressor and the compactor also have a unit testbench
 ``compress_xmask`` check that a masked chain carrying X leaves every output
 known. The scheduler unit testbench checks codes 7 and 8, their order
 against the other rules, the four-bit error fields and the X-mask register
-rules. The bounded proof ``node_modes`` in ``make formal`` shows that two
+rules. Every taken X-mask write must leave on the write bus once, in the
+cycle of its answer and with its node, bank, half, strobes and data, every
+refused or other write must leave nothing there, and the scheduler must not
+answer a read of XMASK_LO or XMASK_HI. The same bench sweeps a bank register
+write, an X-mask write, a commit of the bank and a commit of both banks over
+every cycle of the bank's validation and past its end. Each must be refused
+with no effect while BUSY is set in the cycle that takes it and taken after,
+and each sweep must see both outcomes. A commit of both banks is refused
+whole, leaving BANK_STATUS as it was, when one bank is in use, busy or named
+by a header accepted in the cycles around the commit. ERR_NODE must read zero
+after rules 1 and 2 fail where the previous validation left the last node
+there. The node unit testbench drives the X-mask write bus for its own node
+and for others, with random strobes, reads the X-masks at the scheduler's
+addresses and checks that the node answers no X-mask write and no X-mask
+read of another node. It also lands NODE_CTRL.CLEAR from three cycles before
+to three cycles after the cycle in which the node counts a FIRST frame, and
+the frame's first log entry must carry pattern number 1 only where the clear
+came first. The bounded proof ``node_modes`` in ``make formal`` shows that two
 nodes whose maps differ only in their mode fields shift and raise
 ``capture_req`` in the same cycles (formal proofs document, section 5).
 The proof ``seq_room`` (``make -C formal seq-room``, outside CI, because it
@@ -1152,6 +1170,9 @@ watch cannot also hide it. The table gives these assertions.
    * - ``a_xmask_of_shift_bank``
      - A compressed shift at the compare stage uses the X-mask of the bank
        that its command named, carried from stage 0 with the shift
+   * - ``a_xmask_not_written_in_shift``
+     - No X-mask write for the node reaches the bank of a shift at stages 0
+       to 3
    * - ``a_ring_with_compressed_shift``
      - The ring state changes only in the cycle of a shift to the core in a
        mode that the command's bank makes compressed

@@ -446,7 +446,8 @@ ports through the adders of the map end registers (``nmap`` into
 ``map_next_end``, 0.129 ns before) and of the remaining pattern length
 (``cmd`` into ``s1_remain``, 0.514 ns before). Their RTL did not change
 and holds no X-mask logic. The unit run times every input port 3.75 ns
-into the cycle.
+into the cycle. The routed ``node`` run of the same RTL has 4.018 ns of
+setup slack at the slow corner (section 6.4).
 
 5 Timing Closure
 ================
@@ -756,15 +757,15 @@ check prints one row per run and ends with the count of runs that pass.
 The figures come from ``make pnr``. Slack is in ns after extraction of the
 routed wires, area counts cells and macros without fill, and time is the
 wall-clock time of synthesis and layout of the run on three or four cores of
-a shared machine. The runs ``small``, ``node`` and ``slot_sched`` were made
-on the design with scan compression (commit 4626b98) and ``shift_seq`` on
-commit 75f684b, whose sequencer is the same, each with four cores. The other
-eight runs are those of release 1.0, made with three cores, whose units did
-not change. Each run has 0 unrouted nets, 0 router DRC violations, both
-supply nets joined and a routed netlist proved equal to its RTL. The
-``slot_sched`` run uses 18 % core utilization, because the ports that carry
-both banks' X-masks need a longer die edge than the default 40 % gives. The
-table gives the figures of each run.
+a shared machine. The runs ``node`` and ``slot_sched`` were made with the
+X-masks in the nodes (commit e8f61bd) on two cores, at the default 40 %
+core utilization. The run ``small`` was made on the design with scan
+compression (commit 4626b98) and ``shift_seq`` on commit 75f684b, whose
+sequencer is the same, each with four cores. The other eight runs are those
+of release 1.0, made with three cores, whose units did not change. Each run
+has 0 unrouted nets, 0 router DRC violations, both supply nets joined and a
+routed netlist proved equal to its RTL. The table gives the figures of each
+run.
 
 .. list-table::
    :header-rows: 1
@@ -788,14 +789,14 @@ table gives the figures of each run.
      - 0.219
      - 894
    * - ``node``
-     - 50,538
+     - 50,748
      - 0
-     - 756,788
-     - 4.040
-     - 0.383
-     - 6.842
-     - 0.179
-     - 145
+     - 766,889
+     - 4.018
+     - 0.296
+     - 6.829
+     - 0.168
+     - 213
    * - ``bist_group``
      - 17,194
      - 0
@@ -842,14 +843,14 @@ table gives the figures of each run.
      - 0.129
      - 469
    * - ``slot_sched``
-     - 72,100
+     - 35,290
      - 0
-     - 1,078,358
-     - 3.021
-     - 0.344
-     - 6.498
-     - 0.192
-     - 281
+     - 511,109
+     - 4.649
+     - 0.328
+     - 7.131
+     - 0.194
+     - 234
    * - ``egress``
      - 44,310
      - 4

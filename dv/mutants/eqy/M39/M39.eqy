@@ -24,6 +24,11 @@ prep -flatten -top sw_node
 memory_map
 
 [match sw_node]
+# The X-mask registers, their write bus and the X-mask read flags are not
+# part of the mask pipeline and stay matched by name.
+final-gold-match xmask_wr*
+final-gold-match u_regs.xmask*
+final-gold-match u_regs.access_xmask*
 gold-nomatch *mask*
 gold-nomatch *compress*
 gold-nomatch *shift*

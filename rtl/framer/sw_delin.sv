@@ -24,7 +24,7 @@ module sw_delin #(
     input  bank_t              [              1:0] bank,
     input  logic               [              7:0] seq_window,
     input  logic                                   ref_valid,
-    input  logic               [              7:0] ref_seq,
+    input  logic               [              7:0] seq_miss,
     input  logic                                   seq_waived,
     input  logic                                   pattern_open,
     input  logic                                   pattern_bank,
@@ -77,7 +77,6 @@ module sw_delin #(
 
   logic                  common_ok;
   logic                  pattern_conflict;
-  logic   [SW_SEQ_W-1:0] seq_diff;
   logic                  ref_known;
   logic                  hunt_seq_ok;
   logic                  hunt_miss_zero;
@@ -89,10 +88,11 @@ module sw_delin #(
   assign common_ok = sync_match && header_ok && bank[header.bank].valid;
   assign pattern_conflict = pattern_open && !header.first && (header.bank != pattern_bank);
 
-  assign seq_diff = header.seq - ref_seq;
+  // seq_miss is SEQ - REF_SEQ - 1, so a SEQ in the window after the
+  // reference gives a count below SEQ_WINDOW
   assign ref_known = ref_valid && !seq_waived;
-  assign hunt_seq_ok = !ref_known || ((seq_diff != '0) && (seq_diff <= seq_window));
-  assign hunt_miss_zero = ref_known && (seq_diff == SW_SEQ_W'(1'b1));
+  assign hunt_seq_ok = !ref_known || (seq_miss < seq_window);
+  assign hunt_miss_zero = ref_known && (seq_miss == '0);
   assign hunt_pass = common_ok && hunt_seq_ok && !(pattern_conflict && hunt_miss_zero);
   assign lock_pass = common_ok && (header.seq == next_seq_q) && !pattern_conflict;
 
@@ -218,7 +218,7 @@ module sw_delin #(
     accept_desc.last         = header.last;
     accept_desc.bank         = header.bank;
     accept_desc.count        = header.count;
-    accept_desc.miss         = (accept_hunt && ref_known) ? (seq_diff - SW_SEQ_W'(1'b1)) : '0;
+    accept_desc.miss         = (accept_hunt && ref_known) ? seq_miss : '0;
     accept_desc.miss_unknown = accept_hunt && !ref_known;
   end
 

@@ -17,8 +17,12 @@ module sw_frame_candidate #(
     input  bank_t              [       1:0] bank,
     input  logic               [       7:0] seq_window,
     input  logic               [       7:0] ref_seq,
+    input  logic               [       7:0] frame_seq    [2],
+    input  logic                            ref_load,
+    input  logic                            ref_from,
     input  logic                            frame_closed,
     output logic                            in_window,
+    output logic               [       7:0] s3_seq_miss,
     output logic                            s3_valid,
     output logic               [     W-1:0] s3_data,
     output logic                            s3_sync,
@@ -194,6 +198,33 @@ module sw_frame_candidate #(
     else in_window_q <= (window_diff != '0) && (window_diff <= seq_window);
   end
 
+  // The missing count SEQ - REF_SEQ - 1 of the beat at stage 3 is also
+  // formed from stage 2, for the reference held now and for the frame of
+  // each tracker, because a record made in this cycle loads one of them as
+  // the reference that stage 3 sees next. The pick follows that load, so the
+  // count is exact in every cycle and the subtraction stays off the accept
+  // path.
+  logic [SW_SEQ_W-1:0] ref_miss_q;
+  logic [SW_SEQ_W-1:0] frame_miss_q [2];
+  logic                ref_loaded_q;
+  logic                ref_from_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_miss_q   <= '1;
+      frame_miss_q <= '{default: '1};
+      ref_loaded_q <= 1'b0;
+      ref_from_q   <= 1'b0;
+    end else begin
+      ref_miss_q <= window_diff - SW_SEQ_W'(1'b1);
+      for (int t = 0; t < 2; t++) begin
+        frame_miss_q[t] <= s2_header_q.seq - frame_seq[t] - SW_SEQ_W'(1'b1);
+      end
+      ref_loaded_q <= ref_load;
+      ref_from_q   <= ref_from;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Idle input
   // --------------------------------------------------------------------------
@@ -253,6 +284,7 @@ module sw_frame_candidate #(
   // --------------------------------------------------------------------------
 
   assign in_window     = in_window_q;
+  assign s3_seq_miss   = ref_loaded_q ? frame_miss_q[ref_from_q] : ref_miss_q;
   assign s3_valid      = s3_valid_q;
   assign s3_data       = s3_data_q;
   assign s3_sync       = s3_sync_q;

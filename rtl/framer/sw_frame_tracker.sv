@@ -23,7 +23,7 @@ module sw_frame_tracker #(
     input  bank_t              [              1:0] bank,
     input  logic               [              7:0] seq_window,
     input  logic                                   ref_valid,
-    input  logic               [              7:0] ref_seq,
+    input  logic               [              7:0] seq_miss,
     input  logic                                   seq_waived,
     input  logic                                   pattern_open,
     input  logic                                   pattern_bank,
@@ -79,7 +79,7 @@ module sw_frame_tracker #(
       .bank         (bank),
       .seq_window   (seq_window),
       .ref_valid    (ref_valid),
-      .ref_seq      (ref_seq),
+      .seq_miss     (seq_miss),
       .seq_waived   (seq_waived),
       .pattern_open (pattern_open),
       .pattern_bank (pattern_bank),
@@ -106,17 +106,17 @@ module sw_frame_tracker #(
   // Adopted record
   // --------------------------------------------------------------------------
 
-  // The record is formed at the accept, which keeps the subtract off the path
-  // through the verdict. Its missing count runs from the reference frame,
-  // which does not change before the adoption. The waiver is applied by the
-  // framer at the adoption.
+  // The record is formed at the accept, which keeps it off the path through
+  // the verdict. Its missing count runs from the reference frame, which does
+  // not change before the adoption. The waiver is applied by the framer at
+  // the adoption.
   fdesc_t record_d;
   fdesc_t record_q;
 
   always_comb begin
     record_d              = accept_desc;
     record_d.adopt        = 1'b1;
-    record_d.miss         = ref_valid ? (accept_desc.seq - ref_seq - SW_SEQ_W'(1'b1)) : '0;
+    record_d.miss         = ref_valid ? seq_miss : '0;
     record_d.miss_unknown = !ref_valid;
   end
 

@@ -79,6 +79,12 @@ module sw_framer #(
   logic                    input_empty;
   logic                    fill_beat;
 
+  // Reference load, for the missing count formed from stage 2
+  logic       [       7:0] trk_seq        [2];
+  logic                    ref_load;
+  logic                    ref_from;
+  logic       [       7:0] s3_seq_miss;
+
   sw_frame_candidate #(
       .CFG   (CFG),
       .bank_t(bank_t)
@@ -90,8 +96,12 @@ module sw_framer #(
       .bank         (bank),
       .seq_window   (seq_window),
       .ref_seq      (ref_seq_q),
+      .frame_seq    (trk_seq),
+      .ref_load     (ref_load),
+      .ref_from     (ref_from),
       .frame_closed (frame_closed),
       .in_window    (in_window),
+      .s3_seq_miss  (s3_seq_miss),
       .s3_valid     (s3_valid),
       .s3_data      (s3_data),
       .s3_sync      (s3_sync),
@@ -165,7 +175,7 @@ module sw_framer #(
         .bank         (bank),
         .seq_window   (seq_window),
         .ref_valid    (ref_valid_q),
-        .ref_seq      (ref_seq_q),
+        .seq_miss     (s3_seq_miss),
         .seq_waived   (waived),
         .pattern_open (pattern_open_q),
         .pattern_bank (pattern_bank_q),
@@ -236,6 +246,8 @@ module sw_framer #(
   assign s_crc_ok        = trk_crc_ok[shadow];
   assign s_passed        = s_frame_end && s_crc_ok;
   assign p_in_frame      = trk_in_frame[prim_q];
+  assign trk_seq[0]      = trk_frame_desc[0].seq;
+  assign trk_seq[1]      = trk_frame_desc[1].seq;
 
   // --------------------------------------------------------------------------
   // Pin cut and fill
@@ -307,7 +319,6 @@ module sw_framer #(
   logic               adopt_done;
   logic               held_adopt;
   logic               held_q;
-  logic               ref_load;
   logic               swap;
   logic               p_cmd_idle;
   logic               p_cmd_boundary;
@@ -528,10 +539,13 @@ module sw_framer #(
       {pattern_open_q, pattern_bank_q} <= pattern_d;
       if (ref_load) begin
         ref_valid_q <= 1'b1;
-        ref_seq_q   <= held_adopt ? s_frame_desc.seq : p_frame_desc.seq;
+        ref_seq_q   <= trk_seq[ref_from];
       end
     end
   end
+
+  // Tracker whose frame becomes the reference
+  assign ref_from = prim_q ^ held_adopt;
 
   // The hunt limit runs from the loss of lock until lock returns, so a failed
   // provisional frame does not restart it
@@ -800,6 +814,9 @@ module sw_framer #(
   assert property (@(posedge clk) disable iff (!rst_n)
     s3_valid && s_accept && ref_valid_q && !waived |->
     (s3_header.seq - ref_seq_q) inside {[8'd1 : seq_window]});
+  a_seq_miss_from_reference :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_seq_miss == s3_header.seq - ref_seq_q - SW_SEQ_W'(1'b1));
   a_reference_still_in_provisional :
   assert property (@(posedge clk) disable iff (!rst_n) fstate_q == F_PROV |-> $stable(
       ref_seq_q

@@ -290,14 +290,11 @@ module sw_framer #(
     if (!rst_n) begin
       fill_busy_q <= 1'b0;
       fill_left_q <= '0;
-    end else if (cut_start) begin
+    end else if (cut_start || fill_check) begin
       fill_busy_q <= cut_held;
       fill_left_q <= cut_held ? cut_need : '0;
     end else if (fill_beat) begin
       fill_left_q <= fill_left_q - 1'b1;
-    end else if (fill_check) begin
-      fill_busy_q <= cut_held;
-      fill_left_q <= cut_need;
     end
   end
 
@@ -852,6 +849,8 @@ module sw_framer #(
     fill_beat |-> !in_valid && (cut_held || !pipe_empty));
   a_fill_starts_no_frame :
   assert property (@(posedge clk) disable iff (!rst_n) fill_busy_q |-> !(s3_valid && |trk_accept));
+  a_fill_count_zero_while_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !fill_busy_q |-> fill_left_q == '0);
   a_fill_ends_without_pin_state :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       fill_busy_q

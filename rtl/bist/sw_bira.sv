@@ -337,6 +337,19 @@ module sw_bira #(
   // Allocation control
   // --------------------------------------------------------------------------
 
+  // The records of every checked choice are loaded, so the fit decision does
+  // not reach the record register. The records of the last choice checked
+  // are the fitting one's, and the output shows them only with REPAIRED.
+  repair_t rec_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rec_q <= '0;
+    else if (start) rec_q <= '0;
+    else if (state == STATE_CHECK) rec_q <= rec_next;
+  end
+
+  assign rec = (result == RESULT_REPAIRED) ? rec_q : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state    <= STATE_COLLECT;
@@ -344,14 +357,12 @@ module sw_bira #(
       selected <= CHOICE[0];
       done     <= 1'b0;
       result   <= RESULT_NONE;
-      rec      <= '0;
     end else if (start) begin
       state    <= STATE_COLLECT;
       choice   <= '0;
       selected <= CHOICE[0];
       done     <= 1'b0;
       result   <= RESULT_NONE;
-      rec      <= '0;
     end else begin
       done <= 1'b0;
       case (state)
@@ -361,7 +372,6 @@ module sw_bira #(
             choice   <= '0;
             selected <= CHOICE[0];
             result   <= RESULT_NONE;
-            rec      <= '0;
           end
         end
         STATE_CHECK: begin
@@ -377,7 +387,6 @@ module sw_bira #(
             state  <= STATE_COLLECT;
             done   <= 1'b1;
             result <= RESULT_REPAIRED;
-            rec    <= rec_next;
           end else if (exhausted) begin
             state  <= STATE_COLLECT;
             done   <= 1'b1;

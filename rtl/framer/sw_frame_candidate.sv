@@ -198,31 +198,24 @@ module sw_frame_candidate #(
     else in_window_q <= (window_diff != '0) && (window_diff <= seq_window);
   end
 
-  // The missing count SEQ - REF_SEQ - 1 of the beat at stage 3 is also
-  // formed from stage 2, for the reference held now and for the frame of
-  // each tracker, because a record made in this cycle loads one of them as
-  // the reference that stage 3 sees next. The pick follows that load, so the
-  // count is exact in every cycle and the subtraction stays off the accept
-  // path.
-  logic [SW_SEQ_W-1:0] ref_miss_q;
-  logic [SW_SEQ_W-1:0] frame_miss_q [2];
-  logic                ref_loaded_q;
-  logic                ref_from_q;
+  // The missing count SEQ - REF_SEQ - 1 of the beat at stage 3 is formed
+  // from stage 2 against the reference frame that stage 3 will see. A record
+  // made in this cycle loads the frame of one tracker as that reference, so
+  // the count against each tracker's frame is formed beside the one against
+  // the reference held now, and the load picks one at the register. The
+  // count is then exact in every cycle, and no subtraction or pick lies on
+  // the accept path.
+  logic [SW_SEQ_W-1:0] frame_miss [2];
+  logic [SW_SEQ_W-1:0] seq_miss_q;
+
+  for (genvar t = 0; t < 2; t++) begin : g_frame_miss
+    assign frame_miss[t] = s2_header_q.seq - frame_seq[t] - SW_SEQ_W'(1'b1);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_miss_q   <= '1;
-      frame_miss_q <= '{default: '1};
-      ref_loaded_q <= 1'b0;
-      ref_from_q   <= 1'b0;
-    end else begin
-      ref_miss_q <= window_diff - SW_SEQ_W'(1'b1);
-      for (int t = 0; t < 2; t++) begin
-        frame_miss_q[t] <= s2_header_q.seq - frame_seq[t] - SW_SEQ_W'(1'b1);
-      end
-      ref_loaded_q <= ref_load;
-      ref_from_q   <= ref_from;
-    end
+    if (!rst_n) seq_miss_q <= '1;
+    else if (ref_load) seq_miss_q <= frame_miss[ref_from];
+    else seq_miss_q <= window_diff - SW_SEQ_W'(1'b1);
   end
 
   // --------------------------------------------------------------------------
@@ -284,7 +277,7 @@ module sw_frame_candidate #(
   // --------------------------------------------------------------------------
 
   assign in_window     = in_window_q;
-  assign s3_seq_miss   = ref_loaded_q ? frame_miss_q[ref_from_q] : ref_miss_q;
+  assign s3_seq_miss   = seq_miss_q;
   assign s3_valid      = s3_valid_q;
   assign s3_data       = s3_data_q;
   assign s3_sync       = s3_sync_q;

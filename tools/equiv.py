@@ -66,6 +66,8 @@ def main():
     parser.add_argument("--clocks", default="clk tck", help="clock ports, kept where the top has them")
     parser.add_argument("--wall", type=int, default=1800)
     parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--reset", action="append", default=[],
+                        help="NAME=VALUE held for one clock before both designs are compared")
     args = parser.parse_args()
 
     for path in (args.list, args.netlist, args.lib):
@@ -121,6 +123,13 @@ def main():
             if words and words[0] in X_FINDINGS:
                 findings.append(line.strip())
 
+    resets = []
+    for entry in args.reset:
+        name, _, value = entry.partition("=")
+        if value not in ("0", "1") or name not in top_inputs(reference, args.top):
+            fail(f"--reset {entry}: not an input of {args.top} with the value 0 or 1")
+        resets.append((name, value))
+
     clocks = [clock for clock in args.clocks.split() if clock in top_inputs(reference, args.top)]
     if not clocks:
         fail(f"the reference of {args.top} has none of the clocks {args.clocks}")
@@ -137,11 +146,17 @@ def main():
             f"verilog_design1_top: '{args.top}'",
             f"verilog_design2_top: '{args.top}'",
             f"liberty_files: {quoted(libraries)}",
-            "mode: replace",
+            f"mode: {'reset' if resets else 'replace'}",
             f"golden_x: {golden_x}",
             "coarse_cells: true",
             f"clock: {quoted(clocks)}",
         ]
+        # A named reset compares both designs from that reset only, which
+        # pairs nothing by name and so also covers registers that a retiming
+        # added or removed.
+        if resets:
+            pairs = ", ".join(f"{name}: {value}" for name, value in resets)
+            lines += [f"reset: {{{pairs}}}", "reset_cycles: 1"]
         # Several clocks need the control rule off, which leaves glitches
         # and crossings unchecked.
         if len(clocks) > 1:
@@ -192,6 +207,7 @@ def main():
     print(f"netlist            {args.netlist}")
     print(f"stages             {args.stages or 'none'}")
     print(f"clocks             {' '.join(clocks)}")
+    print(f"reset              {' '.join(f'{n}={v}' for n, v in resets) or 'none, every power-up'}")
     print(f"macros             {' '.join(macros) or 'none'}")
     print(f"x findings         {len(findings)}, golden_x {golden_x}")
     for finding in findings:

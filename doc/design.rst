@@ -203,6 +203,21 @@ in the cycle of the adoption and reads the waiver then. The waiver cannot
 end between a tracker's accept and the adoption, because the framer is not
 LOCKED in between.
 
+The HUNT check of each tracker and the missing count of its accepted
+descriptor and adopted record read one count, SEQ - REF_SEQ - 1 modulo 256,
+which ``sw_frame_candidate`` forms from stage 2, so no subtraction lies on
+the accept path. A SEQ lies in the window when the count is below
+SEQ_WINDOW, and a candidate follows the reference frame directly when the
+count is zero. A record made while a beat is at stage 3 loads a new
+reference frame before the next beat reaches stage 3. The candidate
+therefore forms the count against the reference frame held now and against
+the frame of each tracker, and the load of the reference picks one of them
+at the count register, so stage 3 reads a register alone. The count is
+exact in every cycle (``a_seq_miss_from_reference``), also in the cycle
+after a held frame is adopted. The compare with SEQ_WINDOW stays at stage
+3, so a write of SEQ_WINDOW reaches the trackers' check in the same cycle
+as before.
+
 The waiver (``hunt_expired_q``) runs from reset or the loss of lock and ends
 when the framer is LOCKED again. A failed provisional frame neither restarts
 nor ends it. The register clears one cycle after the framer enters LOCKED, so
@@ -1027,7 +1042,9 @@ beat after the frame. A cut adopted frame ends as a failed one, so the
 framer hunts. Once the last fill beat has left the pipeline the framer
 checks its state again and loads a new count if pin state remains. This
 happens only when the last pin beats of a frame that did not end in LOCKED
-form a sync word, which the fill beats then break.
+form a sync word, which the fill beats then break. The count is loaded in
+one place, at the decision and at each check, and is zero whenever no fill
+runs (``a_fill_count_zero_while_idle``).
 
 A cut verdict carries ``vrd_cut`` in ``fstream_t``. A CUT record without a
 frame is a delay line entry pushed at the decision with ``cut`` set and its
@@ -1048,3 +1065,16 @@ order check follows. A CUT record without a frame writes one control item
 that invalidates unload and makes the open pattern unclean without closing
 it. It raises no counter event. ``sw_record_t`` and ``sw_status_t`` carry CUT
 at bit 28 of the status header, and the egress keeps it in LAST_RECORD.
+
+11 Redundancy Analysis
+======================
+
+``sw_bira`` checks one choice of spare rows per cycle, in the order that the
+interface specification gives in its redundancy analysis section. The record
+register is loaded with the records of the choice under check in every cycle
+of the check, and the ``rec`` output shows it only while the result is
+REPAIRED and is zero otherwise. The check stops at the first choice that
+fits, so the register then holds that choice's records, and ``rec`` equals
+in every cycle the register that was loaded only at the fit before. The fit
+decision, which counts the column groups left over, is therefore not in
+front of the record register. No latency at the ports changed.

@@ -471,6 +471,18 @@ worst ``clk`` slack after each step of RTL changes.
      - Small: framer SEQ window check (``ref_seq_q``) into the delay line,
        two endpoints. Large: redundancy analysis record of BIST group 3
        (``u_store/fill`` into ``rec``), nine endpoints
+   * - Same framer and BIRA RTL after later changes in other units (commit
+       ec4fda9)
+     - -0.250 ns (small), 0.161 ns (large)
+     - Small: framer SEQ window check (``u_candidate/s3_header_q``) through
+       the accept pulse into the slot scheduler's X-mask registers, 20
+       endpoints. Large: sequencer unload queue count (``buf_head`` into
+       ``count``)
+   * - Framer missing count formed from stage 2, BIRA records loaded in every
+       check cycle (commit 75dc222)
+     - 0.758 ns (small), large not measured
+     - Small: framer missing count register (``prim_q`` into
+       ``u_candidate/seq_miss_q``)
 
 Each figure was measured by ``make synth-small`` or ``make synth-large`` on
 the RTL of that step, except the third, which came from the same script with
@@ -482,6 +494,13 @@ sequencer path that failed first was changed, and the next run failed in
 the framer (small) and in a BIST group (large), units whose RTL did not
 change. The best figures are 0.070 ns (large, commit 2d99bb4) and -0.032 ns
 (small, commit 4626b98). The README lists the miss as a known issue.
+
+On commit ec4fda9 the framer path missed the clock again in the small build,
+now through the accept pulse into the slot scheduler, while the large build
+met it and had no BIRA endpoint among its ten worst. The framer and the
+redundancy analysis were then changed as described below, and the small
+build met the clock with 0.758 ns and no failing endpoint. The large build
+was not synthesized again on those changes.
 
 The table lists the closest endpoints of release 1.0 in the large build.
 
@@ -548,6 +567,71 @@ every depth by k-induction, in both builds. It assumes only the
 sequencer's own rule that no more packets are released from the window
 than it holds. The sequencer unit benches and the top-level tests pass on
 the change.
+
+The trackers checked the SEQ window and formed the missing count from the
+header at stage 3 through the subtraction SEQ - REF_SEQ, in front of the
+accept that drives the delay line and the accept pulse. The candidate
+pipeline now forms SEQ - REF_SEQ - 1 from stage 2 against the reference
+frame held now and against the frame of each tracker, and the reference load
+of the same cycle picks one at a register of eight bits. Stage 3 compares
+that register with SEQ_WINDOW. The register holds exactly the count against
+the reference frame that stage 3 sees (``a_seq_miss_from_reference``), so no
+latency at a port changed. A first form registered all three counts and
+picked at stage 3, which gave 0.138 ns in the small build (commit d258fba),
+with the pick at the head of the framer's worst path. The table gives the
+framer alone before and after, from ``make synth-unit UNIT=sw_framer
+UNIT_LIST=rtl/framer/sw_framer.f`` (large build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before (ec4fda9)
+     - After (75dc222)
+   * - Cells
+     - 6,425
+     - 6,432
+   * - Flops
+     - 1,108
+     - 1,116
+   * - Worst setup slack, ``clk``
+     - 0.503 ns (``s3_header_q`` to ``accept_bank``)
+     - 0.508 ns (``seq_window`` port to ``u_candidate/seq_miss_q``)
+   * - Slack at ``accept_bank``
+     - 0.503 ns
+     - 0.770 ns
+
+The redundancy analysis loaded its record register only when a choice fit,
+so the fit decision, which counts the column groups left over from the fill
+level of the store, lay in front of the register's enable. The register is
+now loaded with the records of the choice under check in every cycle of the
+check, and the ``rec`` output shows it only while the result is REPAIRED.
+The output equals the former register in every cycle. In the BIRA alone
+(``make synth-unit UNIT=sw_bira UNIT_LIST=rtl/bist/sw_bira.f``) six record
+bits were among the ten worst endpoints before, the closest at 5.197 ns, and
+none is among them after, where the tenth has 5.730 ns. The worst endpoint
+of both runs is a store mask, at 5.107 ns before and 5.451 ns after. A unit
+alone has a far smaller wire estimate than the large build, so these
+figures show the change of the path and not the large build's slack.
+
+Both changes add or move registers, so ``make equiv`` of each unit against
+a netlist of its former RTL, made with ``make synth-unit SYNTH_STAGES=1`` on
+commit ec4fda9 outside the repository, cannot pair them by name. For the
+BIRA it ended as exit 2 (no answer) after 114 s, with paired registers that
+differ from some power-up and no difference after a reset. With
+``EQUIV_RESET=rst_n=0`` the check compares both designs from the reset, and
+it passed with 32 of 32 compare points (all outputs) and 219 registers on
+each side in 82 s. A copy of the current RTL with a planted fault (the
+record output not masked with the result) was found not equal by the same
+steps in 12 s, so the check sees this logic. That copy is a deliberate test
+bug and is not part of the project.
+
+For the framer the same check without a reset ended as exit 2 (no answer)
+after 855 s, with no relation found between 1,209 and 1,108 registers. From
+the reset it passed with 110 of 110 compare points (all outputs) in 190 s.
+The netlist came from the framer before the fill count of the design
+document's section 10 (Pins Given Up) was reloaded in one place, so the
+proof covers that change as well. PLANT_FRAMER
 
 Slack moves between runs of units whose RTL did not change, because
 synthesis trades spare time for area across the whole design. The

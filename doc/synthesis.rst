@@ -631,7 +631,7 @@ after 855 s, with no relation found between 1,209 and 1,108 registers. From
 the reset it passed with 110 of 110 compare points (all outputs) in 190 s.
 The netlist came from the framer before the fill count of the design
 document's section 10 (Pins Given Up) was reloaded in one place, so the
-proof covers that change as well. PLANT_FRAMER
+proof covers that change as well.
 
 Slack moves between runs of units whose RTL did not change, because
 synthesis trades spare time for area across the whole design. The

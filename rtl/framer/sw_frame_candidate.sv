@@ -17,8 +17,12 @@ module sw_frame_candidate #(
     input  bank_t              [       1:0] bank,
     input  logic               [       7:0] seq_window,
     input  logic               [       7:0] ref_seq,
+    input  logic               [       7:0] frame_seq    [2],
+    input  logic                            ref_load,
+    input  logic                            ref_from,
     input  logic                            frame_closed,
     output logic                            in_window,
+    output logic               [       7:0] s3_seq_miss,
     output logic                            s3_valid,
     output logic               [     W-1:0] s3_data,
     output logic                            s3_sync,
@@ -194,6 +198,26 @@ module sw_frame_candidate #(
     else in_window_q <= (window_diff != '0) && (window_diff <= seq_window);
   end
 
+  // The missing count SEQ - REF_SEQ - 1 of the beat at stage 3 is formed
+  // from stage 2 against the reference frame that stage 3 will see. A record
+  // made in this cycle loads the frame of one tracker as that reference, so
+  // the count against each tracker's frame is formed beside the one against
+  // the reference held now, and the load picks one at the register. The
+  // count is then exact in every cycle, and no subtraction or pick lies on
+  // the accept path.
+  logic [SW_SEQ_W-1:0] frame_miss [2];
+  logic [SW_SEQ_W-1:0] seq_miss_q;
+
+  for (genvar t = 0; t < 2; t++) begin : g_frame_miss
+    assign frame_miss[t] = s2_header_q.seq - frame_seq[t] - SW_SEQ_W'(1'b1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seq_miss_q <= '1;
+    else if (ref_load) seq_miss_q <= frame_miss[ref_from];
+    else seq_miss_q <= window_diff - SW_SEQ_W'(1'b1);
+  end
+
   // --------------------------------------------------------------------------
   // Idle input
   // --------------------------------------------------------------------------
@@ -253,6 +277,7 @@ module sw_frame_candidate #(
   // --------------------------------------------------------------------------
 
   assign in_window     = in_window_q;
+  assign s3_seq_miss   = seq_miss_q;
   assign s3_valid      = s3_valid_q;
   assign s3_data       = s3_data_q;
   assign s3_sync       = s3_sync_q;

@@ -144,6 +144,9 @@ The table lists the base class and the groups.
      - Frames held during a provisional frame
    * - ``tb_pin_tests``
      - Pins given up by the in-system source, and the model's give-up alone
+   * - ``tb_bank_race_tests``
+     - X-mask writes, and bank register writes and commits that meet a
+       header, an open pattern or a validation
 
 A new group takes one class file, one include line in ``sw_tb_pkg`` and one
 entry with its test names in the registry. Each run builds exactly one group
@@ -186,7 +189,10 @@ Interface Specification.
      - ``c_end_held_by_egress``, ``c_record_queue_full``
    * - Slot map banks, validation and banks in use (5)
      - ``join_leave``, ``bank_errors``, ``resp_join_3w2``, ``resp_join_pmax``,
-       ``bank_write_at_accept``, ``held_bank_write``
+       ``bank_write_at_accept``, ``held_bank_write``,
+       ``xmask_write_clears_valid``, ``xmask_write_at_accept``,
+       ``bank_write_in_validation``, ``commit_both_one_refused``,
+       ``err_node_early_rules``
      - ``regs``, ``sched``
      - ``c_bank_write_in_use``, ``c_bank_write_at_accept``,
        ``c_commit_refused``, ``c_bank_err_plen``, ``c_bank_err_patlen``,
@@ -229,7 +235,8 @@ Interface Specification.
    * - Scan compression (4.4, 5.2, 8.6, 9)
      - ``compress_modes``, ``compress_capture``, ``compress_alternate``,
        ``compress_xmask_join``, ``compress_faults``, ``campaign_compress``,
-       ``compress_random``
+       ``compress_random``, ``xmask_write_clears_valid``,
+       ``xmask_write_at_accept``
      - ``compress``, ``compress_xmask``, ``node``, ``sched``
      - ``c_shift_stream``, ``c_shift_compare``,
        ``c_shift_compressed_stream``, ``c_shift_compressed_compare``,
@@ -243,7 +250,9 @@ Interface Specification.
      - ``c_mailbox_reset_capture``, ``c_mailbox_lost``
    * - Concurrent access and registers (12, 13)
      - ``bank_errors``, ``tap_apb_same_reg``, ``irq_set_and_clear``,
-       ``bank_write_at_accept``, ``clear_with_commit``
+       ``bank_write_at_accept``, ``clear_with_commit``,
+       ``xmask_write_at_accept``, ``bank_write_in_validation``,
+       ``commit_both_one_refused``
      - ``regs``
      - ``c_apb_and_tap``, ``c_irq_set_and_clear``
    * - TAP and configuration network (14)
@@ -698,6 +707,52 @@ The table lists the tests. Each runs on both builds with seed 1, except
        the bound held 16 or more as its CRC beat was driven, at least one is
        missing, STATUS.REC_OVF, IRQ_STATUS.REC_OVF and ``irq`` are set, and
        both bits clear
+   * - ``xmask_write_clears_valid``
+     - XMASK_LO and XMASK_HI of node 3, compressed in both banks and in
+       compare mode in bank 1, each written to a bank that is valid and
+       not in use. An empty frame of the other bank, a frame that names the
+       written bank and a second empty frame follow, then a commit and a
+       pattern through the bank
+     - The write is accepted and clears only that bank's VALID. The frame
+       naming the bank has no egress frame and no record, HDR_REJECT and
+       LOCK_LOSS rise by one, and the next frame is sent with PROV and has
+       MISS 1. After the commit the pattern's egress matches the model with
+       the new mask. XMASK_HI reads zero in the small build.
+   * - ``xmask_write_at_accept``
+     - As ``bank_write_at_accept`` over 2 x 32 / W + 8 steps, with a
+       one-frame pattern of 24 packets through node 3 in compressed stream
+       mode. The sweeps write BANK_LIMIT of bank 1, XMASK_LO of bank 1 and
+       XMASK_HI of bank 0, with both banks alike
+     - As ``bank_write_at_accept``, and the X-mask reads the written value
+       after an accepted write and the old value after a refused one. Each
+       X-mask sweep's first refused step agrees with that of BANK_LIMIT
+       within the length of the transfers.
+   * - ``bank_write_in_validation``
+     - A commit of bank 1, then a write of BANK_L, a write of XMASK_LO or a
+       second commit after a delay from the commit's PREADY: 0 to 3 cycles,
+       then by bisection up to 300 cycles, then every delay within three
+       cycles of the end of BUSY. Only BANK_DONE is enabled at ``irq``
+     - Access is refused with PSLVERR at delay 0 and accepted at 300, and
+       the outcome changes once over the delays. A refused write leaves the
+       register and VALID1 as they were, and a refused commit adds no
+       second BANK_DONE. All three sweeps find the end of BUSY at the same
+       delay within the length of the transfers.
+   * - ``commit_both_one_refused``
+     - A write of both COMMIT bits while one bank is held in use by an open
+       four-frame pattern and the other bank has been written, once for each
+       bank. Then a write of both COMMIT bits 0 to 3 cycles after a commit
+       of bank 0, with bank 1 written
+     - PSLVERR, and the written bank stays invalid and not busy for 300
+       cycles with BANK_DONE clear. The second write is refused at least at
+       delay 0, the outcome changes at most once, and a refused write leaves
+       bank 1 invalid.
+   * - ``err_node_early_rules``
+     - Each bank is validated with rule 3 or rule 6 failing at the last
+       node, then with P = W - 1, P = P_MAX + 1, L = 0, or P and L both zero,
+       with the last node's fault kept. Then both banks in one commit, one
+       failing rule 1 or 2 and the other failing at the last node
+     - ERR 1 or 2 with ERR_NODE zero, although ERR_NODE held the last node
+       before, and the other bank's VALID, ERR and ERR_NODE unchanged
 
 A frame that the hunt finds after a failed provisional frame, with its sync
 word partly inside that frame, has had its first beats sent already. Section
@@ -710,6 +765,15 @@ A clear before the frame's fails are compared leaves them to be logged. From
 the ports alone these two cases are told apart only by the step at which the
 clear lands, so ``clear_with_commit`` checks the order of the outcomes over
 the sweep rather than the outcome of each step.
+
+The Interface Specification bounds validation at 256 cycles but does not give
+its length, so ``bank_write_in_validation`` finds the end of BUSY from the
+outcomes. A write takes effect within its own transfer, so the event that a
+sweep targets lies between one cycle and the transfer's length after the
+setup of the step at which the outcome changes. Sweeps of different
+registers over the same event must agree within that range, which is how
+``xmask_write_at_accept`` and ``bank_write_in_validation`` compare the X-mask
+registers with the other bank registers.
 
 2.4 Held Frames
 ---------------

@@ -41,6 +41,7 @@ package sw_tb_pkg;
   `include "tb_compress_fault_tests.svh"
   `include "tb_compress_random_tests.svh"
   `include "tb_compress_switch_tests.svh"
+  `include "tb_bank_race_tests.svh"
 
   `include "tb_test_registry.svh"
 

@@ -99,6 +99,12 @@ class tb_test_registry;
         return group;
       end
 
+      "xmask_write_clears_valid", "xmask_write_at_accept", "bank_write_in_validation",
+      "commit_both_one_refused", "err_node_early_rules": begin
+        tb_bank_race_tests group = new(env);
+        return group;
+      end
+
       default: begin
         env.log.error($sformatf("unknown test %s", name));
         return null;

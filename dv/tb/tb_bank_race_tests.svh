@@ -403,6 +403,10 @@ class tb_bank_race_tests extends tb_test_base;
   int mask_owner;
   // Cycles from the setup of a BANK_DONE clear until irq falls
   int irq_fall;
+  // Watcher of BANK_DONE on irq. These are members, not locals of the step, because a
+  // forked process may hold its own copy of an automatic variable in some simulators.
+  bit watching;
+  int rises;
 
   // One step: a commit, then after offset cycles from its PREADY a write of BANK_L, a write
   // of XMASK_LO or a second commit. Access while BUSY is refused and leaves the result of
@@ -420,14 +424,14 @@ class tb_bank_race_tests extends tb_test_base;
     bit [31:0] status;
     bit error;
     int cycles;
-    int rises = 0;
-    bit watching = 1;
 
     // Each BANK_DONE seen on irq is counted and cleared
     if (kind == 2) begin
       env.apb.write(REG_IRQ_STATUS, 32'h20);
       env.wait_cycles(irq_fall + 1);
       if (env.vif.irq !== 1'b0) log.error($sformatf("%s: irq high ahead of the step", name));
+      rises = 0;
+      watching = 1;
       fork
         while (watching) begin
           @(negedge env.vif.clk);

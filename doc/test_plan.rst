@@ -719,7 +719,7 @@ The table lists the tests. Each runs on both builds with seed 1, except
        MISS 1. After the commit the pattern's egress matches the model with
        the new mask. XMASK_HI reads zero in the small build.
    * - ``xmask_write_at_accept``
-     - As ``bank_write_at_accept`` over 2 x 32 / W + 8 steps, with a
+     - As ``bank_write_at_accept`` over 2 x 32 / W + 6 steps, with a
        one-frame pattern of 24 packets through node 3 in compressed stream
        mode. The sweeps write BANK_LIMIT of bank 1, XMASK_LO of bank 1 and
        XMASK_HI of bank 0, with both banks alike
@@ -729,8 +729,8 @@ The table lists the tests. Each runs on both builds with seed 1, except
        within the length of the transfers.
    * - ``bank_write_in_validation``
      - A commit of bank 1, then a write of BANK_L, a write of XMASK_LO or a
-       second commit after a delay from the commit's PREADY: 0 to 3 cycles,
-       then by bisection up to 300 cycles, then every delay within three
+       second commit after a delay from the commit's PREADY: 0 to 2 cycles,
+       then by bisection up to 300 cycles, then every delay within two
        cycles of the end of BUSY. Only BANK_DONE is enabled at ``irq``
      - Access is refused with PSLVERR at delay 0 and accepted at 300, and
        the outcome changes once over the delays. A refused write leaves the

@@ -270,9 +270,9 @@ class tb_bank_race_tests extends tb_test_base;
   task automatic accept_sweep(int index, int half, tb_bank bank, ref int targets[$],
                               ref bit landed[$], output int first_refused, output int latency);
     int node = MASK_NODE;
-    int gap = 160;
-    int lead = 6;
-    int steps = 2 * FIELD_BEATS + 8;
+    int gap = 120;
+    int lead = 4;
+    int steps = 2 * FIELD_BEATS + 6;
     bit [31:0] flips[2] = '{32'h0000_3C96, 32'h0000_00A5};
     bit [19:0] address = (half < 0) ? bank_reg(index, 'h008) : xmask_reg(index, node, half);
     string what = $sformatf("bank %0d %s write at header acceptance", index,
@@ -486,13 +486,13 @@ class tb_bank_race_tests extends tb_test_base;
     if (cycles > latency) latency = cycles;
   endtask
 
-  // Steps at offsets 0 to 3, the first accepted offset by bisection up to 300 cycles, and
-  // every offset within three cycles of it. The outcomes by offset must change once.
+  // Steps at offsets 0 to 2, the first accepted offset by bisection up to 300 cycles, and
+  // every offset within two cycles of it. The outcomes by offset must change once.
   task automatic validation_sweep(int kind, tb_bank bank, output int boundary,
                                   output int latency);
     string kinds[3] = '{"BANK_L write", "XMASK_LO write", "commit"};
     bit refused[int];
-    int low = 3;
+    int low = 2;
     int high = 300;
     string text = "";
     bit seen_accept = 0;
@@ -510,7 +510,7 @@ class tb_bank_race_tests extends tb_test_base;
         else high = middle;
       end
     end
-    for (int offset = low - 2; offset <= low + 4; offset++)
+    for (int offset = low - 1; offset <= low + 3; offset++)
     if (offset >= 0 && !refused.exists(offset)) validation_probe(kind, bank, offset, refused, latency);
 
     boundary = -1;

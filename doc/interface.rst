@@ -273,6 +273,68 @@ the repair chains (section 18.7), and the eFuse port by the fuse controller
 ``axi_rsp`` holds ``arready``, ``rvalid``, ``rid[3:0]``, ``rdata[31:0]``,
 ``rresp[1:0]`` and ``rlast``.
 
+The memory request and response structs carry the test port and the hold
+handshake of the transparent test (section 18.8). There is one request and
+one response per memory. The table gives their fields, most significant
+first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Struct
+     - Field
+     - Bits
+     - Description
+   * - ``sw_mem_req_t``
+     - ``hold``
+     - 33
+     - The group asks the memory's functional owner to hand the memory over.
+       High only in a transparent run, in the memory's turn
+   * - ``sw_mem_req_t``
+     - ``intact``
+     - 32
+     - High only in the cycle in which ``hold`` falls, when every word is
+       back at the value it had when ``hold`` rose
+   * - ``sw_mem_req_t``
+     - ``en``
+     - 31
+     - Test request present
+   * - ``sw_mem_req_t``
+     - ``we``
+     - 30
+     - Write (1) or read (0)
+   * - ``sw_mem_req_t``
+     - ``spare_sel``
+     - 29:28
+     - ``SW_SPARE_NONE`` (0), ``SW_SPARE_ROW`` (1) or ``SW_SPARE_COL`` (2),
+       section 18.2
+   * - ``sw_mem_req_t``
+     - ``row``
+     - 27:19
+     - Row address
+   * - ``sw_mem_req_t``
+     - ``col``
+     - 18:16
+     - Column group
+   * - ``sw_mem_req_t``
+     - ``wdata``
+     - 15:0
+     - Write data, zero on a read
+   * - ``sw_mem_rsp_t``
+     - ``hold_ack``
+     - 16
+     - The owner has stopped using the memory and hands it to the group
+   * - ``sw_mem_rsp_t``
+     - ``rdata``
+     - 15:0
+     - Read data, one cycle after the read request
+
+``en``, ``we``, ``spare_sel``, ``row``, ``col`` and ``wdata`` are all zero in
+a cycle without a test request. ``hold_ack`` is sampled on ``clk`` without a
+synchronizer, so the owner must drive it from the ``clk`` domain. The group
+ignores ``hold_ack`` outside a transparent turn of its memory, and a
+destructive run keeps ``hold`` and ``intact`` low.
+
 4 Frame Format
 ==============
 
@@ -1061,9 +1123,19 @@ setup window of an edge can take one cycle more.
 
 ``rst_n`` resets the whole ``clk`` domain at once. The framer returns to
 HUNT, ``pkt_out_valid`` falls in the same cycle, every ``core_req`` output
-falls, registers return to their reset values, fail counts and logs clear and
-both banks become invalid. ``trst_n`` resets only the TAP. Section 14.8 gives
-the effect of each reset on the TAP and its mailboxes.
+falls, every ``mem_req`` becomes all zeros (``hold`` and ``intact``
+included), registers return to their reset values, fail counts and logs
+clear, every repair register clears and both banks become invalid. A BIST
+run stops, and a transparent test leaves its memory with contents that are
+not guaranteed (section 18.8.8). ``trst_n`` resets only the TAP. Section
+14.8 gives the effect of each reset on the TAP and its mailboxes.
+
+Each reset alone leaves the other domain running. ``rst_n`` alone leaves
+the TAP in its state, and the TAP sees the reset through the status of its
+mailboxes. ``trst_n`` alone has no effect on any operation of the ``clk``
+domain, so scan traffic, the in-system source, a BIST run of either mode and
+a fuse operation go on. An operation that the TAP had passed to the ``clk``
+side before the reset completes there.
 
 No port accepts a transfer while the logic behind it is in reset, which
 includes edges 1 and 2. The table gives what each port does from the
@@ -1097,8 +1169,10 @@ assertion through edge 2, and the first transfer that it accepts.
        Test-Logic-Reset. A host that drives TMS low from the release reaches
        Run-Test/Idle at edge 3, not at edge 1.
    * - Core, memory and eFuse ports
-     - Every request is inactive.
+     - Every request is inactive. ``mem_req`` is all zeros, so ``hold`` and
+       ``intact`` are low.
      - The power-up load of the fuse controller starts at ``clk`` edge 3.
+       No ``hold`` rises before it has ended.
    * - ``irq``
      - Low.
      - Not before an interrupt status bit is set after edge 3.
@@ -1146,6 +1220,14 @@ resource.
    * - Pin beat inside a frame in the cycle the pin wait count reaches its
        limit
      - The count restarts and the pins are not given up in that cycle
+   * - Fuse LOAD while any BIST group runs a transparent test
+     - Refused with PSLVERR and counted in LOAD_REFUSED (section 19.5)
+   * - Transparent START while a fuse load runs or the group's chain holds
+       a record
+     - Refused with PSLVERR, no effect (section 18.9)
+   * - Fuse LOAD and transparent START from the APB4 port and the TAP at
+       once
+     - Served one at a time, and the later one is refused
 
 13 Registers
 ============
@@ -1172,7 +1254,7 @@ registers return zero. ``PREADY`` can stay low for up to 64 cycles. The table gi
    * - 0x10000 + 0x1000 x n
      - Node n
    * - 0x40000 + 0x1000 x g
-     - BIST group g (section 18.8)
+     - BIST group g (section 18.9)
    * - 0x60000
      - Fuse controller (section 19.5)
    * - 0x70000
@@ -2396,7 +2478,8 @@ group's memories. The table lists the ports of ``sw_bist_group``.
    * - ``mem_rsp[M]``
      - in
      - ``mem_rsp_t``
-     - Read data of each memory, one cycle after the read request
+     - Read data of each memory, one cycle after the read request, and
+       ``hold_ack`` (section 18.8.1)
    * - ``repair[M]``
      - in
      - ``repair_t``
@@ -2405,6 +2488,15 @@ group's memories. The table lists the ports of ``sw_bist_group``.
      - in
      - 1
      - The chain holds a record that has not reached its stage
+   * - ``fuse_loading``
+     - in
+     - 1
+     - The fuse controller runs a load, from reset until ``load_done``
+       rises (section 19.2)
+   * - ``transparent_busy``
+     - out
+     - 1
+     - Registered. High while BUSY is set in a transparent run
    * - ``rec_valid[2]``
      - out
      - 2
@@ -2443,6 +2535,10 @@ group's memories. The table lists the ports of ``sw_bist_group``.
      - 1
      - Level interrupt, high while IRQ_STATUS.DONE and IRQ_ENABLE.DONE are
        both set
+
+At the top level ``fuse_loading`` is the inverse of the fuse controller's
+``load_done``, and the fuse controller's ``transparent_busy`` input is the OR
+of the groups' ``transparent_busy`` outputs, formed without a register.
 
 The repair chain has three writers in fixed priority. Writer 0 is the fuse
 controller, writer 1 the group's analysis and writer 2 the group's
@@ -2723,7 +2819,600 @@ per cycle while the output is free. Every enabled spare gives one collected
 record. A collect takes at least 4 x M cycles and reflects the repair
 registers as they are when each one is visited.
 
-18.8 Registers
+18.8 Transparent Test
+---------------------
+
+A transparent run tests memories that hold live data of their functional
+owners, which sit outside the block, and leaves every word of a fault-free
+memory at the value it had. Software starts it as a destructive run, with
+CTRL.TRANSPARENT set in the START write (section 18.9). For each selected
+memory, in ascending order, the group takes the memory from its owner by a
+hold handshake, runs a prediction phase and a test phase, decides pass or
+fail from two signatures and gives the memory back. A transparent run has no
+spare test, repeat-to-confirm, analysis, repair or verify pass, so no repair
+port changes during it. FAILS, INTERMITTENTS and SUMMARY stay zero, and
+CTRL.REPEATS has no effect. A failing memory is only reported. Software can
+schedule a destructive run with repair for it later.
+
+Every test request of a transparent run addresses the main array through the
+repair port (``spare_sel`` at ``SW_SPARE_NONE``), with the backgrounds of
+section 18.4 and the address orders of section 18.3.
+
+18.8.1 Hold Handshake
+~~~~~~~~~~~~~~~~~~~~~
+
+The handshake is four-phase, on ``hold`` in ``mem_req`` and ``hold_ack`` in
+``mem_rsp`` of the memory. The owner raises ``hold_ack`` once it has stopped
+using the memory, keeps it high while ``hold`` is high, and drops it after
+``hold`` falls. The memory belongs to the group in a cycle t when
+``hold_ack`` was high in cycle t - 1, and to the owner otherwise. The group
+issues a test request only in a cycle in which ``hold`` is high and
+``hold_ack`` was high in the cycle before. An owner that accesses the memory
+only when ``hold_ack`` was low in the cycle before therefore never meets a
+test access.
+
+The turn of a memory starts in cycle T0, in which the memory becomes the one
+under test and STATUS.PHASE reads HOLD_WAIT. L is HOLD_LIMIT, or 8 where
+HOLD_LIMIT is below 8. The handshake runs as follows.
+
+1. The group samples ``hold_ack`` from T0 on. Let t_l be the first cycle from
+   T0 to T0 + L - 2 in which ``hold_ack`` is low. ``hold`` rises in cycle
+   t_l + 1 and stays high until the memory ends. Where ``hold_ack`` is high
+   at T0, the group waits for it to fall, which is the case of an owner that
+   has not yet finished the previous handshake.
+2. Let t_a be the first cycle from t_l + 1 to T0 + L - 1 in which
+   ``hold_ack`` is high. The wait ends in t_a, and the prediction phase
+   follows.
+3. Where no such t_a exists, the memory ends with HOLD_TIMEOUT and nothing
+   is written. Where ``hold`` had risen, it falls in cycle T0 + L with
+   ``intact`` high. Where ``hold_ack`` was not low in time, ``hold`` never
+   rises and ``intact`` stays low.
+4. After the wait has ended, ``hold_ack`` low in any cycle t in which
+   ``hold`` is high ends the memory with HOLD_LOST. No test request is
+   issued from cycle t + 1 on, and ``hold`` is low from t + 1 with
+   ``intact`` low.
+5. At the normal end, ``hold`` falls after the last test request (section
+   18.8.5), with ``intact`` high for PASS and low for FAIL.
+
+One limit, counted from T0, bounds both waits, so no wait is unbounded. The
+group does not wait for ``hold_ack`` to fall after it drops ``hold``. The
+next memory's turn starts with the wait for its own ``hold_ack`` to be low.
+Where ``hold_ack`` is low at T0, ``hold`` rises in T0 + 1, so a test can
+take T0 from the rise of ``hold``.
+
+``intact`` is high in the cycle in which ``hold`` falls when every word is
+known to be back at its starting value (PASS, HOLD_TIMEOUT, and ABORTED,
+after the restore where the test phase had begun). It is low in that cycle
+for FAIL, in which a faulty read may have been written back, and for
+HOLD_LOST. It is low in every other cycle. A reset of ``rst_n`` sets the
+whole request to zero at once, so ``hold`` falls with ``intact`` low. The
+owner can therefore tell from ``intact`` alone whether its contents
+survived.
+
+18.8.2 Transformation
+~~~~~~~~~~~~~~~~~~~~~
+
+The transparent test runs the program of section 18.3 over the selected
+backgrounds, transformed so that it writes no datum of its own. The terms
+below are used.
+
+- x(op, a) is the datum that operation op has at address a in the
+  destructive test, that is the background at a, inverted where INVERSE is
+  set.
+- A state is a pair (background, inversion bit) and stands for the
+  background's word at each address, inverted where the bit is set. Two
+  states are equal when both fields are equal.
+- D0 is the state that the program assumes before its first read. Where
+  element 0 has only writes, D0 is the first selected background with the
+  inversion of element 0's last operation. Otherwise it is the first
+  selected background with the inversion of element 0's operation 0.
+- c(a) is the word at address a when the wait ends, and
+  K(a) = c(a) XOR D0(a). A fault-free memory holds x XOR K(a) wherever the
+  destructive test would hold x.
+
+The transformed program is issued as follows.
+
+1. Element 0 of the first selected background is not issued when it has
+   only writes. Every other element whose operation 0 is a write, element 0
+   of a later background included, is issued with one added read at each
+   address ahead of its operations.
+2. At every element boundary all addresses hold the same state s, the
+   boundary state. It starts at D0. After an element with a write it is the
+   element's background with the inversion of the element's last write. An
+   element without a write leaves it unchanged.
+3. Within an element at address a, s(a) is the boundary state before the
+   element's first write at a and the datum of the element's latest write
+   at a after it.
+4. The element's first read at a (the added read, or operation 0) returns v.
+   Every write of the element at a writes v XOR s(a) XOR x(write), with s(a)
+   as it was at that first read, which is the boundary state.
+5. After the last element of the last background, where the boundary state
+   differs from D0, a restore element runs in ascending order with the row
+   changing fastest. At each address it reads v and writes
+   v XOR s XOR D0(a), which is c(a) in a fault-free memory.
+
+No read is compared. The datum that a read of the program expects is never
+used, so a program that fails a fault-free memory in the destructive mode,
+for example one whose first read expects another background than the memory
+holds, still keeps every word. An element's reads and writes stay at one
+address before the element moves to the next, as in the destructive test.
+
+18.8.3 Signatures
+~~~~~~~~~~~~~~~~~
+
+Each phase feeds one 16-bit word per read into a 32-bit MISR, MISR_P in the
+prediction phase and MISR_T in the test phase. Both use the polynomial
+x^32 + x^22 + x^2 + x + 1 and start at zero at the start of their phase. For
+each read with input d the MISR m steps to m' as below, with ``P`` =
+0x0040_0007.
+
+::
+
+   m' = {m[30:0], 1'b0} ^ (m[31] ? P : 32'h0) ^ {16'h0, d}
+
+In the test phase d is the read data XOR s(a) at that read, so a fault-free
+memory gives K(a) at every read. The prediction phase issues the reads of the
+test phase, the added and restore reads included, in the same order and
+with every write and every gap left out, so it changes nothing in the
+memory. It feeds the read data XOR D0(a) into MISR_P, which is also K(a).
+
+The memory passes when MISR_T equals MISR_P after the last read of the test
+phase, and fails otherwise. A fault that corrupts a read of the test phase is
+missed only by aliasing, with a probability of about 2^-32. A fault that
+already shows in the prediction phase, for example a stuck-at cell, is still
+detected where the test phase writes the cell's other value, as March C-
+does, because the read then differs from K(a). At the end of every
+memory, SIG_PREDICT and SIG_TEST are loaded with MISR_P and MISR_T after
+every read issued in the memory's turn. A MISR whose phase did not start
+reads zero.
+
+18.8.4 Cycle Counts
+~~~~~~~~~~~~~~~~~~~
+
+Both phases issue one operation per cycle, across addresses, elements,
+backgrounds and the restore, except for the gap of the test phase. At each address of an
+element, the write that directly follows the element's first read waits one
+cycle without a request, so that v has returned. Every later write of the
+element uses the same v and needs no gap. The prediction phase has no gap.
+
+For a memory of R rows and C column groups let A = R x C, and for every
+issued element instance i (element k in background j) let
+
+- r_i be the reads of element k, plus one for an added read,
+- n_i be the operations of element k, plus one for an added read,
+- g_i be 1 where the operation after the first read is a write and 0
+  otherwise, so g_i is 1 for every instance with an added read,
+- c_i = n_i + g_i, the cycles per address, and
+- rho be 1 where the restore runs and 0 otherwise.
+
+The prediction phase then lasts N_P = A x (sum of r_i + rho) cycles and the
+test phase N_T = A x (sum of c_i + 3 x rho) cycles. Each length is counted
+from the phase's first request to its last request, both included. The table
+gives the figures for March C- (the reset program) on the largest memory of
+the large build, 512 rows by 8 column groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Backgrounds
+     - Reads per address N_P / A
+     - Cycles per address N_T / A
+     - N_P
+     - N_T
+     - Both phases
+   * - 1 (solid)
+     - 5
+     - 13
+     - 20,480
+     - 53,248
+     - 73,728
+   * - 4
+     - 24
+     - 64
+     - 98,304
+     - 262,144
+     - 360,448
+
+With one background, element 0 is not issued, elements 1 to 4 take a read, a
+gap and a write per address and element 5 one read. The last write leaves
+D0, so no restore runs. With four backgrounds, element 0 of each later
+background adds a read, a gap and its write, and the restore runs because
+the column stripe differs from the solid background.
+
+18.8.5 Timing of a Turn
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the cycle of each event of a turn that ends normally. t_a is
+the cycle in which the hold wait ends (section 18.8.1). Where a bound is
+given, the exact cycle is fixed by the design, and a test must accept any
+cycle in the range. The order of the events is always that of the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - ``hold`` rises
+     - t_l + 1, the cycle after the first cycle from T0 in which
+       ``hold_ack`` is low
+   * - First prediction read, t_P
+     - t_a + 1 to t_a + 4
+   * - Prediction reads
+     - t_P to t_P + N_P - 1, one in every cycle
+   * - First test request, t_T
+     - 1 to 6 cycles after the last prediction read
+   * - Test requests and gaps
+     - t_T to t_Z = t_T + N_T - 1
+   * - ``hold`` falls, ``intact`` valid, t_F
+     - t_Z + 2 to t_Z + 6
+   * - RESULT, TSUMMARY, SIG_PREDICT, SIG_TEST and STATUS.BAD written
+     - One cycle t_R, from t_F to t_F + 2
+   * - Next selected memory, T0
+     - At most M + 4 cycles after t_R
+   * - BUSY clears after the last memory
+     - At most M + 4 cycles after t_R
+   * - STATUS.DONE and IRQ_STATUS.DONE set
+     - The cycle after BUSY clears
+
+The first memory's turn starts at most M + 4 cycles after the cycle in which
+the START takes effect. Every field of a memory's record is written in the
+same cycle t_R, so a read of RESULT and TSUMMARY never shows half a record,
+and every field of the run is final when BUSY clears. Where the transformed
+program issues nothing (one write-only element over one background), both
+phases are empty, the memory passes with both signatures zero, and ``hold``
+falls 2 to 10 cycles after t_a.
+
+The memory is therefore held from t_a to t_F for N_P + N_T + 2 to
+N_P + N_T + 14 cycles. For the reset program on a 512 x 8 memory with one
+background that is 73,730 to 73,742 cycles.
+
+18.8.6 Abort
+~~~~~~~~~~~~
+
+A CTRL write with ABORT set and START clear, while the group is busy, aborts
+the run in either mode (section 18.9 gives the write rules). The abort takes
+effect in cycle t_A, two cycles after the write first appears on the group's
+configuration bus and one cycle before the group answers it. No memory turn
+starts after t_A, and memories after the one in progress keep the code 0.
+A memory whose record was written in or before t_A keeps its result, and
+where t_A falls between two turns no memory gets ABORTED. BUSY clears at
+most 4 cycles after the record of the memory in progress, or after t_A where
+no turn was in progress, and STATUS.ABORTED is set in that cycle. The run
+ends with DONE and IRQ_STATUS.DONE in the next cycle, as at any end.
+
+In the transparent mode the outcome depends on what the turn in progress
+would do in cycle t_A + 1.
+
+- In either hold wait, the memory ends with ABORTED at once. No request is
+  issued, and where ``hold`` had risen it is low from t_A + 1 with
+  ``intact`` high. This holds also where ``hold_ack`` rises in t_A, and
+  where t_A is the last cycle T0 + L - 1 of the limit.
+- In the prediction phase, including the cycles between the wait and the
+  first prediction read and between the two phases, the memory ends with
+  ABORTED at once. No request is issued from t_A + 1 on, and ``hold`` is low
+  from t_A + 1 with ``intact`` high.
+- In the test phase, a request or gap of element instance i (or of the
+  restore) is due in t_A + 1. The group issues the rest of instance i at
+  every address exactly as in a full run, then the restore element where the
+  boundary state after instance i differs from D0, and ends the memory with
+  ABORTED. ``hold`` falls as after a normal last request, with ``intact``
+  high. The restore is not run twice.
+- After the last test request, the memory ends normally with PASS or FAIL.
+
+HOLD_LOST takes precedence over an abort in every case, including the
+element and the restore that an abort completes. ``intact`` after an abort
+in the test phase says that the restore has run. The signatures are not
+compared, so a fault in the memory is not detected and can leave a word
+changed.
+
+In the transparent mode the memory is given back (``hold`` low) at most
+A x (c_max + 3) + 6 cycles after t_A, where c_max is the largest c_i of the
+issued instances, and DONE is set at most 7 cycles after that. An abort
+before the test phase gives the memory back in t_A + 1 and sets DONE by
+t_A + 8. For the reset program on a 512 x 8 memory, c_max is 3, so ``hold``
+is low within 24,582 cycles of t_A and DONE within 24,589. The worst case is an abort that takes
+effect in the cycle before the first test request, which leaves all 4,096
+addresses of element 1 and the restore.
+
+In the destructive mode an abort stops the run at once. No test request is
+issued and no record is offered to the chain from t_A + 1 on. Records that
+the chain took in or before t_A stand and reach their repair registers. The
+memory under test ends with ABORTED, and DONE is set at most 40 cycles after
+t_A. Its RESULT holds the spares that failed the spare test if the spare test
+had ended and zero otherwise, and the fails confirmed before t_A. FAILS and
+INTERMITTENTS keep the fails counted before t_A.
+
+18.8.7 Endings
+~~~~~~~~~~~~~~
+
+The table gives what each ending of a memory leaves. TSUMMARY counts each
+memory in the field of its code, and DONE is set at the end of every run,
+aborted or not. SIG_PREDICT and SIG_TEST are those of the memory whose turn
+ended last.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ending
+     - Code
+     - ``intact`` as ``hold`` falls
+     - STATUS.BAD
+     - SIG_PREDICT
+     - SIG_TEST
+   * - Pass
+     - 5 PASS
+     - High
+     - Unchanged
+     - Full prediction
+     - Full test, equal to SIG_PREDICT
+   * - Fail
+     - 6 FAIL
+     - Low
+     - Set
+     - Full prediction
+     - Full test, different
+   * - Limit reached in a hold wait
+     - 7 HOLD_TIMEOUT
+     - High, where ``hold`` had risen
+     - Unchanged
+     - Zero
+     - Zero
+   * - ``hold_ack`` low while ``hold`` is high after the wait
+     - 8 HOLD_LOST
+     - Low
+     - Set
+     - Reads issued so far
+     - Reads issued so far, or zero
+   * - Abort in a hold wait
+     - 9 ABORTED
+     - High, where ``hold`` had risen
+     - Unchanged
+     - Zero
+     - Zero
+   * - Abort in the prediction phase
+     - 9 ABORTED
+     - High
+     - Unchanged
+     - Reads issued so far
+     - Zero
+   * - Abort in the test phase
+     - 9 ABORTED
+     - High
+     - Unchanged
+     - Full prediction
+     - Reads of the test phase up to the end of the restore
+   * - Abort in a destructive run
+     - 9 ABORTED
+     - Not used
+     - Unchanged
+     - Zero
+     - Zero
+
+In a transparent run the spare and fail count fields of RESULT are zero.
+STATUS.TRANSPARENT shows the mode of the current or last run, and
+STATUS.ABORTED whether the last run was ended by an abort.
+
+18.8.8 Conflicts and Resets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While a group runs a transparent test, no record may reach its chain,
+because a remap in mid-test moves words and loses data. The following rules
+keep records out.
+
+- REPAIR_WRITE is refused while the group is busy, in either mode.
+- A fuse LOAD write is refused with PSLVERR while any group runs a
+  transparent test, and counted in the fuse controller's LOAD_REFUSED
+  (section 19.5).
+- A START with TRANSPARENT set is refused while the fuse controller runs a
+  load, the power-up load included, and while the group's chain holds a
+  record that has not reached its stage. A destructive START is not affected.
+- A fuse programming run is allowed during a transparent test, because its
+  collect only reads the chains. A raw fuse read is allowed too.
+
+The configuration bus serves one transaction at a time (section 12), so a
+LOAD and a START never meet in one cycle. Each is judged against the state
+that the earlier transaction left. The group's ``transparent_busy`` is high
+from the cycle after a transparent START takes effect, and its
+``fuse_loading`` input from the cycle after a LOAD takes effect. The next
+transaction reaches a unit at the earliest two cycles after the previous one
+was answered, so each signal is set before it is judged.
+
+A reset of ``rst_n`` in mid-test stops the run at once, as section 18.11
+gives. The request becomes all zeros, so ``hold`` falls with ``intact`` low,
+and words that the test had changed stay changed. The memory's contents are
+then not guaranteed. A reset of ``rst_n`` also clears every repair register,
+so until the power-up load has ended a word held by a spare is read and
+written in the main array. Every owner must therefore treat its memory's
+contents as lost across a reset of ``rst_n`` until the power-up load has
+ended, and a transparent START is refused until then. A reset of
+``trst_n`` alone has no effect on a run in either mode.
+
+18.8.9 Worked Example
+~~~~~~~~~~~~~~~~~~~~~
+
+The example is normative. It uses a memory of 2 rows by 2 column groups,
+which no build has but which the reference model can take, with the
+program up (r0, w1); down (r1, w0) (PROGRAM 0 = 0x00C02, PROGRAM 1 =
+0x00612, PROGRAM 2 = 0) over the solid and checkerboard backgrounds (CTRL
+written with 0x0000_0305). Ascending order visits (row, column group)
+(0, 0), (1, 0), (0, 1), (1, 1) and descending order the reverse. The
+memory holds 0x1234, 0xABCD, 0x0F0F and 0x8001 at these four addresses.
+
+Element 0 starts with a read, so D0 is (solid, 0), K(a) = c(a), and no
+element is skipped or gets an added read. The instances are S0 and S1 in the
+solid background and C0 and C1 in the checkerboard, each a read, a gap and a
+write per address, so c_i is 3 and r_i is 1. After C1 the boundary state is
+(checkerboard, 0), which differs from D0, so the restore RS runs. Then
+N_P = 4 x 5 = 20 and N_T = 4 x 15 = 60.
+
+In C0 the program's read r0 expects the checkerboard while the memory holds
+the solid state. The boundary state (solid, 0) is used instead, so every
+write is c(a) XOR the inverse checkerboard, and the restore brings every word
+back.
+
+The table gives both request streams. Prediction read i is issued in cycle
+t_P + i with the address of row i. In the test phase the read of row i is
+issued in cycle t_T + 3i, cycle t_T + 3i + 1 has no request, and the write
+is issued in t_T + 3i + 2 with the data given. v is the test read's data in a
+fault-free memory. The MISR input of row i is the same in both phases, c(a),
+and the MISR column gives both MISRs after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - Instance
+     - Address
+     - v
+     - s(a) at the read
+     - Write data
+     - MISR
+   * - 0
+     - S0
+     - (0, 0)
+     - 0x1234
+     - 0x0000
+     - 0xEDCB
+     - 0x0000_1234
+   * - 1
+     - S0
+     - (1, 0)
+     - 0xABCD
+     - 0x0000
+     - 0x5432
+     - 0x0000_8FA5
+   * - 2
+     - S0
+     - (0, 1)
+     - 0x0F0F
+     - 0x0000
+     - 0xF0F0
+     - 0x0001_1045
+   * - 3
+     - S0
+     - (1, 1)
+     - 0x8001
+     - 0x0000
+     - 0x7FFE
+     - 0x0002_A08B
+   * - 4
+     - S1
+     - (1, 1)
+     - 0x7FFE
+     - 0xFFFF
+     - 0x8001
+     - 0x0005_C117
+   * - 5
+     - S1
+     - (0, 1)
+     - 0xF0F0
+     - 0xFFFF
+     - 0x0F0F
+     - 0x000B_8D21
+   * - 6
+     - S1
+     - (1, 0)
+     - 0x5432
+     - 0xFFFF
+     - 0xABCD
+     - 0x0017_B18F
+   * - 7
+     - S1
+     - (0, 0)
+     - 0xEDCB
+     - 0xFFFF
+     - 0x1234
+     - 0x002F_712A
+   * - 8
+     - C0
+     - (0, 0)
+     - 0x1234
+     - 0x0000
+     - 0xB89E
+     - 0x005E_F060
+   * - 9
+     - C0
+     - (1, 0)
+     - 0xABCD
+     - 0x0000
+     - 0xFE98
+     - 0x00BD_4B0D
+   * - 10
+     - C0
+     - (0, 1)
+     - 0x0F0F
+     - 0x0000
+     - 0x5A5A
+     - 0x017A_9915
+   * - 11
+     - C0
+     - (1, 1)
+     - 0x8001
+     - 0x0000
+     - 0x2AAB
+     - 0x02F5_B22B
+   * - 12
+     - C1
+     - (1, 1)
+     - 0x2AAB
+     - 0xAAAA
+     - 0xD554
+     - 0x05EB_E457
+   * - 13
+     - C1
+     - (0, 1)
+     - 0x5A5A
+     - 0x5555
+     - 0xA5A5
+     - 0x0BD7_C7A1
+   * - 14
+     - C1
+     - (1, 0)
+     - 0xFE98
+     - 0x5555
+     - 0x0167
+     - 0x17AF_248F
+   * - 15
+     - C1
+     - (0, 0)
+     - 0xB89E
+     - 0xAAAA
+     - 0x4761
+     - 0x2F5E_5B2A
+   * - 16
+     - RS
+     - (0, 0)
+     - 0x4761
+     - 0x5555
+     - 0x1234
+     - 0x5EBC_A460
+   * - 17
+     - RS
+     - (1, 0)
+     - 0x0167
+     - 0xAAAA
+     - 0xABCD
+     - 0xBD79_E30D
+   * - 18
+     - RS
+     - (0, 1)
+     - 0xA5A5
+     - 0xAAAA
+     - 0x0F0F
+     - 0x7AB3_C912
+   * - 19
+     - RS
+     - (1, 1)
+     - 0xD554
+     - 0x5555
+     - 0x8001
+     - 0xF567_1225
+
+Both signatures end at 0xF567_1225, the memory passes, every word is back at
+its starting value and ``intact`` is high as ``hold`` falls, two to six
+cycles after the write of row 19 in t_T + 59.
+
+18.9 Registers
 --------------
 
 Group g has its registers at 0x40000 + 0x1000 x g. Access rules are those of
@@ -2731,8 +3420,9 @@ section 13.1. The controller answers
 each request once with one cycle of ``ready``, in the third cycle after the
 request first appears. A REPAIR_WRITE that the chain cannot take at once
 answers later, once the chain has taken its record. Writes of CTRL,
-MEM_SELECT, PROGRAM and REPAIR_WRITE while the group is busy are refused
-with an error and have no effect. The table lists the registers.
+MEM_SELECT, PROGRAM, HOLD_LIMIT and REPAIR_WRITE while the group is busy are
+refused with an error and have no effect, except the CTRL write that aborts.
+The table lists the registers.
 
 .. list-table::
    :header-rows: 1
@@ -2744,15 +3434,17 @@ with an error and have no effect. The table lists the registers.
    * - 0x000
      - CTRL
      - RW
-     - [0] START (write one to start, reads zero), [6:4] REPEATS (reset 3),
-       [11:8] BACKGROUNDS (reset 0x1)
+     - [0] START (write one to start, reads zero), [1] ABORT (write one to
+       abort the run, reads zero), [2] TRANSPARENT (mode of the next run,
+       reset 0), [6:4] REPEATS (reset 3), [11:8] BACKGROUNDS (reset 0x1)
    * - 0x004
      - STATUS
      - RO
      - [0] BUSY, [1] DONE (set at the end of a run, cleared by START),
-       [2] BAD (a memory of the last run ended UNREPAIRABLE or
-       VERIFY_FAIL), [12:8] MEMORY (current or last memory),
-       [19:16] PHASE (zero when idle)
+       [2] BAD (a memory of the last run ended UNREPAIRABLE, VERIFY_FAIL,
+       FAIL or HOLD_LOST), [3] TRANSPARENT (mode of the current or last
+       run), [4] ABORTED (the last run was ended by an abort, cleared by
+       START), [12:8] MEMORY (current or last memory), [19:16] PHASE
    * - 0x008
      - IRQ_STATUS
      - W1C
@@ -2783,6 +3475,24 @@ with an error and have no effect. The table lists the registers.
      - RO
      - Memories of the last run: [7:0] CLEAN, [15:8] REPAIRED,
        [23:16] UNREPAIRABLE, [31:24] VERIFY_FAIL
+   * - 0x024
+     - HOLD_LIMIT
+     - RW
+     - [15:0] limit of the hold waits in cycles (section 18.8.1), reset
+       1,024. A value below 8 acts as 8 and reads back as written
+   * - 0x028
+     - SIG_PREDICT
+     - RO
+     - MISR_P of the last memory of a transparent run, cleared by START
+   * - 0x02C
+     - SIG_TEST
+     - RO
+     - MISR_T of the last memory of a transparent run, cleared by START
+   * - 0x030
+     - TSUMMARY
+     - RO
+     - Memories of the last run: [5:0] PASS, [11:6] FAIL, [17:12]
+       HOLD_TIMEOUT, [23:18] HOLD_LOST, [29:24] ABORTED (either mode)
    * - 0x040 + 4e
      - PROGRAM
      - RW
@@ -2790,7 +3500,7 @@ with an error and have no effect. The table lists the registers.
    * - 0x100 + 4m
      - RESULT
      - RO
-     - Memory m, section 18.9
+     - Memory m, section 18.10
    * - 0x200 + 4m
      - REPAIR
      - RO
@@ -2799,17 +3509,90 @@ with an error and have no effect. The table lists the registers.
        address, [23] column group 0 enable, [26:24] column group 1
        address, [27] column group 1 enable
 
-Byte strobes apply to CTRL, IRQ_ENABLE, MEM_SELECT and PROGRAM. IRQ_STATUS
-and REPAIR_WRITE use all bits of the write. RESULT and REPAIR of a memory
-index of M or more are unmapped.
+Byte strobes apply to CTRL, IRQ_ENABLE, MEM_SELECT, PROGRAM and HOLD_LIMIT.
+IRQ_STATUS and REPAIR_WRITE use all bits of the write. RESULT and REPAIR of a
+memory index of M or more are unmapped. START, ABORT and TRANSPARENT count
+as written only where byte 0 is strobed.
 
-18.9 Results
-------------
+A START clears DONE, ABORTED, BAD, FAILS, INTERMITTENTS, SUMMARY, TSUMMARY,
+SIG_PREDICT, SIG_TEST and every RESULT, and sets STATUS.TRANSPARENT to the
+mode of the new run. The written TRANSPARENT bit gives the mode of the run
+that the START begins. The table gives the outcome of a CTRL write. A
+refused write completes with PSLVERR and writes no field.
 
-Each memory's RESULT holds [2:0] the result code, [7:4] the spares that
+.. list-table::
+   :header-rows: 1
+
+   * - CTRL write
+     - Group idle
+     - Group busy
+   * - START and ABORT both set
+     - Refused
+     - Refused
+   * - ABORT set, START clear
+     - Accepted. The other fields are written, nothing is aborted and
+       STATUS.ABORTED is unchanged
+     - Accepted. The run is aborted (section 18.8.6) and the other fields
+       are not written
+   * - START set, ABORT clear
+     - A run starts. Refused where element 0 has no operation, and, with
+       TRANSPARENT set, while ``fuse_loading`` or ``chain_busy`` is high
+     - Refused
+   * - Neither set
+     - Accepted, the fields are written
+     - Refused
+
+PHASE shows the step of the run. The table gives its values. A transparent
+run shows 12 to 15 during each memory's turn and the selection and finishing
+values between and after the turns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PHASE
+     - Step
+   * - 0
+     - Idle
+   * - 1
+     - Select the next memory
+   * - 2
+     - Set up the memory
+   * - 3
+     - Spare test
+   * - 4
+     - Start of the analysis
+   * - 5
+     - Main test
+   * - 6
+     - Analysis
+   * - 7
+     - Repair records
+   * - 8
+     - Wait for the chain
+   * - 9
+     - Verify pass
+   * - 10
+     - Record the result
+   * - 11
+     - Finish the run
+   * - 12
+     - HOLD_WAIT, waiting for ``hold_ack`` low, then high
+   * - 13
+     - PREDICT, prediction phase
+   * - 14
+     - TEST, test phase and restore
+   * - 15
+     - RELEASE, ``hold`` falls and the result is recorded
+
+18.10 Results
+-------------
+
+Each memory's RESULT holds [3:0] the result code, [7:4] the spares that
 failed the spare test (row 0, row 1, column group 0, column group 1 from bit
 4), [15:8] the solid fails and [23:16] the intermittent fails, both
-saturating at 255. The table gives the result codes.
+saturating at 255. Codes 0 to 4 kept their values when the code field grew
+from three to four bits, and bit 3 was always zero before. In a transparent
+run bits 23:4 are zero. The table gives the result codes.
 
 .. list-table::
    :header-rows: 1
@@ -2832,13 +3615,35 @@ saturating at 255. The table gives the result codes.
    * - 4
      - VERIFY_FAIL, the verify pass found a fail
      - New spares enabled
+   * - 5
+     - PASS, transparent, the two signatures are equal
+     - Unchanged
+   * - 6
+     - FAIL, transparent, the two signatures differ
+     - Unchanged
+   * - 7
+     - HOLD_TIMEOUT, transparent, the owner did not hand the memory over
+       within HOLD_LIMIT
+     - Unchanged
+   * - 8
+     - HOLD_LOST, transparent, ``hold_ack`` fell while ``hold`` was high
+     - Unchanged
+   * - 9
+     - ABORTED, the run was aborted while this memory was under test, in
+       either mode
+     - Unchanged in a transparent run. Records that the chain took before
+       the abort stand in a destructive run
 
 A memory is never reported REPAIRED while a read of the verify pass fails.
+STATUS.BAD is set by UNREPAIRABLE, VERIFY_FAIL, FAIL and HOLD_LOST. SUMMARY
+counts codes 1 to 4 and TSUMMARY codes 5 to 9, so an aborted destructive run
+counts its aborted memory in TSUMMARY.ABORTED only.
 
-18.10 Interrupt and Reset
+18.11 Interrupt and Reset
 -------------------------
 
-IRQ_STATUS.DONE is set in the cycle the run ends. A write of one clears it,
+IRQ_STATUS.DONE is set in the cycle the run ends, which is the cycle after
+BUSY clears, after an abort as at any other end. A write of one clears it,
 unless the run ends in the same cycle. ``done_irq`` follows one cycle later.
 
 ``rst_n`` stops the run at once. The controller returns to idle, the
@@ -2849,7 +3654,12 @@ cycle after its release, and the register window answers no request in
 reset. A new run after reset starts with the spare test and sees no repair
 until the fuse controller or the registers load one.
 
-18.11 Concurrent Access
+In a transparent run the request of the memory under test becomes all zeros
+at once, so ``hold`` falls with ``intact`` low, and words that the test had
+changed are not restored (section 18.8.8). A reset of ``trst_n`` alone
+has no effect on a run in either mode.
+
+18.12 Concurrent Access
 -----------------------
 
 The table gives the outcome wherever two requests meet on one register or
@@ -2869,9 +3679,74 @@ resource.
    * - IRQ_STATUS write of one in the cycle a run ends
      - DONE stays set
    * - Configuration or repair write while the group is busy
-     - Refused with an error, no effect
+     - Refused with an error, no effect, except a CTRL write that aborts
+   * - CTRL write with START and ABORT both set
+     - Refused with PSLVERR in either state, no effect
+   * - ABORT that takes effect in the cycle a memory's record is written
+     - The memory keeps its result, no later memory starts, and the run ends
+       with STATUS.ABORTED set
+   * - ABORT judged while busy that takes effect once BUSY has cleared, in
+       the cycle the run ends
+     - No effect. The run's results stand, STATUS.ABORTED stays clear and
+       the write's other fields are not written
+   * - Second ABORT while an abort completes an element or the restore
+     - Accepted, no further effect
+   * - ABORT where the first request of element instance i is due in
+       t_A + 1, at an element boundary of the test phase
+     - Instance i is completed at every address, then the restore runs
+   * - ABORT in the cycle before the first test request
+     - The first test instance is completed, then the restore runs
+   * - ABORT during the wait for ``hold_ack`` low
+     - ABORTED at once, ``hold`` never rises and ``intact`` stays low
+   * - ABORT during the wait for ``hold_ack`` high
+     - ABORTED at once, ``hold`` low from t_A + 1 with ``intact`` high
+   * - ABORT in the cycle ``hold_ack`` rises (t_A = t_a)
+     - ABORTED, no request is issued, ``hold`` low from t_A + 1 with
+       ``intact`` high
+   * - ABORT in the last cycle of the limit, T0 + L - 1
+     - ABORTED, not HOLD_TIMEOUT
+   * - ABORT in the cycle ``hold_ack`` falls while ``hold`` is high
+     - HOLD_LOST
+   * - ABORT after the last test request of a memory
+     - The memory keeps PASS or FAIL, and the run ends after it
+   * - ``hold_ack`` low for the first time in T0 + L - 1
+     - ``hold`` does not rise, HOLD_TIMEOUT with ``intact`` low
+   * - ``hold_ack`` high for the first time in T0 + L - 1, ``hold`` high
+     - The wait ends and the test runs
+   * - ``hold_ack`` high for the first time in T0 + L, ``hold`` high
+     - HOLD_TIMEOUT, ``hold`` low from T0 + L with ``intact`` high
+   * - ``hold_ack`` high already in the cycle ``hold`` rises
+     - The wait ends in that cycle
+   * - ``hold_ack`` falls in the cycle of the last test request, or in a
+       later cycle in which ``hold`` is still high, such as the cycle in
+       which the last read's data returns
+     - HOLD_LOST with ``intact`` low, although every request was issued,
+       because the owner took the memory back before ``hold`` fell
+   * - ``hold_ack`` still high at T0 after the memory's previous turn
+     - The group waits for it to fall, within the limit
+   * - Fuse LOAD write while any group runs a transparent test, or right
+       after a transparent START was accepted
+     - Refused with PSLVERR and counted in the fuse controller's
+       LOAD_REFUSED
+   * - Transparent START while a fuse load runs, or right after a LOAD was
+       accepted
+     - Refused with PSLVERR, no effect
+   * - Transparent START while a REPAIR_WRITE record still travels down the
+       chain
+     - Refused with PSLVERR, no effect
+   * - Destructive START while a fuse load runs
+     - Accepted, as before
+   * - Fuse programming run or raw fuse read during a transparent test
+     - Allowed. The collect reads the chain and writes no record
+   * - ``rst_n`` in mid-test
+     - The run stops, ``hold`` falls with ``intact`` low at once, the
+       contents are not guaranteed, every repair register clears and a
+       transparent START is refused until the power-up load ends
+   * - ``trst_n`` during a run
+     - No effect on the run. A TAP operation that has reached the ``clk``
+       side completes, so an ABORT sent through the TAP still takes effect
 
-18.12 Verification
+18.13 Verification
 ------------------
 
 The unit testbench ``tb_bist`` holds one group with M memory models, the
@@ -3046,7 +3921,11 @@ data words with no header in front of them.
 ------------------
 
 The load starts by itself when ``rst_n`` is released, and again when
-software writes LOAD to CTRL. It scans copy A from word 0 to word H - 1,
+software writes LOAD to CTRL. A LOAD write is refused while any BIST group
+runs a transparent test (section 18.8.8), because a record that reaches a
+chain in mid-test remaps words under test and loses their data. The refusal
+is counted in LOAD_REFUSED. The power-up load is never refused, because no
+group can be busy at the release of ``rst_n``. It scans copy A from word 0 to word H - 1,
 expecting a header at each word that is not part of an insertion already
 taken or skipped (a header position). A word is uncorrectable or decodes as
 in section 19.1. A skippable word is one whose decoded data has TYPE 0 and
@@ -3144,6 +4023,8 @@ A wrong header passes the CRC check only by a CRC-32C collision.
 Software starts a run by writing PROGRAM to CTRL. The write is refused while
 the controller is busy, before the first load has finished and after a load
 that failed, because only a good load tells which spares the image holds. A
+run is allowed while a BIST group runs a transparent test, because its
+collect only reads the chains. A
 run has these steps:
 
 1. Collect. ``collect_start`` is pulsed and every chain streams its enabled
@@ -3261,6 +4142,11 @@ M_W the width of a memory index within its group.
      - out
      - 1
      - The last load applied nothing, drives ``repair_fail``
+   * - ``transparent_busy``
+     - in
+     - 1
+     - A BIST group runs a transparent test. A LOAD write is refused while
+       it is high
    * - ``irq``
      - out
      - 1
@@ -3294,8 +4180,9 @@ and a refused start completes with PSLVERR. The registers are listed below.
    * - 0x000
      - CTRL
      - WO
-     - [0] LOAD, [1] PROGRAM. Refused while BUSY, both at once, or PROGRAM
-       while LOAD_DONE is clear or LOAD_FAIL is set
+     - [0] LOAD, [1] PROGRAM. Refused while BUSY, both at once, PROGRAM
+       while LOAD_DONE is clear or LOAD_FAIL is set, or LOAD while
+       ``transparent_busy`` is high
    * - 0x004
      - STATUS
      - RO
@@ -3327,6 +4214,11 @@ and a refused start completes with PSLVERR. The registers are listed below.
      - RO
      - [7:0] spares collected, [15:8] new records, [23:16] words corrected
        on read-back, [31:24] header word of the last run
+   * - 0x01C
+     - LOAD_REFUSED
+     - RO
+     - [7:0] LOAD writes refused because a BIST group ran a transparent
+       test, saturating at 255, cleared only by ``rst_n``
    * - 0x020
      - IMAGE_INDEX
      - RW
@@ -3341,7 +4233,12 @@ and a refused start completes with PSLVERR. The registers are listed below.
      - RO
      - Bits 63:32 of the raw word
 
-The counters saturate at 255. They clear when a load or a run starts. ERRORS
+The counters saturate at 255. They clear when a load or a run starts,
+except LOAD_REFUSED, which keeps its count until ``rst_n`` so that a refusal
+is not lost when a later load starts. It counts only refusals caused by a
+transparent test, and a LOAD refused for another reason as well (BUSY, or
+PROGRAM in the same write) is counted too where ``transparent_busy`` is
+high. The count has been incremented when the refused write is answered. ERRORS
 and the words read of LOAD_INFO count reads, so a word that a load reads
 again after a torn header (section 19.2) is counted at each read. LOAD,
 PROGRAM and a raw read all set BUSY, and BUSY is set from reset until the

@@ -54,8 +54,9 @@ The table lists the units and their modules.
      - ``sw_axi_src``, ``sw_src_fetch``, ``sw_src_out``, ``sw_axi_rd``,
        ``sw_src_regs``, ``sw_src_pins``
    * - BIST group and redundancy analysis
-     - ``sw_bist_group``, ``sw_bist_seq``, ``sw_bist_regs``, ``sw_bira``,
-       ``sw_bira_store``
+     - ``sw_bist_group``, ``sw_bist_seq``, ``sw_bist_walk``,
+       ``sw_bist_transparent``, ``sw_bist_hold``, ``sw_bist_regs``,
+       ``sw_bist_pkg``, ``sw_bira``, ``sw_bira_store``
    * - Repair register chain
      - ``sw_repair_chain``
    * - Fuse controller
@@ -1048,3 +1049,69 @@ order check follows. A CUT record without a frame writes one control item
 that invalidates unload and makes the open pattern unclean without closing
 it. It raises no counter event. ``sw_record_t`` and ``sw_status_t`` carry CUT
 at bit 28 of the status header, and the egress keeps it in LAST_RECORD.
+
+11 Transparent Memory Test
+==========================
+
+The transparent mode of interface specification section 18.8 is built into
+the BIST group beside the destructive run. The group controller keeps one
+memory's turn at a time, and the sequencer issues both phases of a turn from
+the same position advance that the destructive run uses. The table lists the
+modules and what each adds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function in the transparent mode
+   * - ``sw_bist_group``
+     - Runs the turns in memory order, records each result with its
+       TSUMMARY count and signatures, and passes an abort on to the
+       sequencer
+   * - ``sw_bist_hold``
+     - Counts the hold limit from the start of the turn, drives ``hold`` and
+       ``intact``, and reports the grant, a timeout or a lost hold
+   * - ``sw_bist_seq``
+     - Issues the prediction reads, then the test phase with its gap, and
+       stops or winds up on an abort
+   * - ``sw_bist_walk``
+     - Advances the position over addresses, elements, backgrounds and
+       regions, skips the leading write-only element, adds the reads and
+       appends the restore element
+   * - ``sw_bist_transparent``
+     - Holds the boundary state, tags every read with its s(a), forms the
+       write data and steps both MISRs
+
+Each request is loaded into the sequencer's request register one cycle
+before the memory sees it, and a tag register beside it carries the state
+that the read is to be folded with: D0 in the prediction phase, the latest
+write of the element at the address after a write, and the boundary state
+before one. A second tag stage lines the tag up with ``rdata`` in the cycle
+the data returns. In that cycle ``sw_bist_transparent`` forms rdata XOR s(a),
+which is K(a) in a fault-free memory, and steps MISR_P or MISR_T with it at
+the end of the cycle. On the element's first read at an address the same
+word is kept as the address's offset. A write's data is the offset XOR
+x(write), formed in the cycle in which the write is loaded into the request
+register, so v XOR s(a) XOR x(write) needs no register of its own.
+
+The gap follows from this pipeline. A read seen by the memory in cycle t
+returns its data in t + 1, and the request register for t + 1 is loaded at
+the end of t, before the data is known. The write directly behind the first
+read can therefore be loaded only at the end of t + 1 and reaches the memory
+in t + 2. Later writes at the same address use the kept offset. Registering
+``rdata`` before the fold would shorten the path from the memory's output
+but make the gap two cycles, which costs 4,096 cycles per element with a
+gap on a 512 x 8 memory, 90,112 instead of 73,728 cycles for March C-.
+
+``hold_ack`` goes without a register into the issue enable, so a fall in
+cycle t keeps the request register empty for t + 1 and ``sw_bist_hold``
+drops ``hold`` at the end of t. The path runs from an input port to the
+request registers, so the owner must drive ``hold_ack`` from a flop. The
+comparison of the two MISRs sets ``intact`` in the register that ``hold``
+falls with.
+
+An abort in a hold wait or in the prediction phase clears the issue enable
+at once. In the test phase the sequencer sets a wind-up flag instead. At the
+end of the element in progress the position advance then goes to the
+restore element where the boundary state differs from D0, or ends the test
+phase, and the group records ABORTED once the last request is done.

@@ -504,3 +504,88 @@ Each row is a fault that the review showed, with its fix in the specification
        write and in-use rules.
      - ``compress_xmask_join`` on both builds, with a chain driving X in
        the four-state simulator
+
+7 Transparent Test and X-Mask Storage Review
+============================================
+
+The plan for the transparent in-field March test, and the change that moves
+the X-masks into the nodes, were reviewed before their specification was
+written, by one reviewer who had no part in them. The reviewer read the
+requirements, the memory path, both plans and the interface specification
+as built (sections 5, 11, 13.3, 18 and 19) and worked cases by hand.
+Single-background and multi-background March C-, random programs that pass
+destructively, stuck-at and transition detection whatever the contents, an
+abort in either phase, the refusal of fuse loads and register records, the
+write gap and the budget held. Each row is a fault that the review showed,
+with its fix in the specification (sections 5, 13.3 and 18.8 to 18.12) and
+its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RT-1
+     - up (r0, w1); down (r1, w0); (r0) over the solid and checkerboard
+       backgrounds. In the checkerboard pass the first read expects the
+       checkerboard while the memory holds the solid state, so writes
+       derived from the expected datum leave every word off by 0x5555 or
+       0xAAAA, the restore keeps the error and the memory fails.
+       (w0); up (r1, w0); (r0) leaves every word inverted with no restore
+     - High
+     - Writes, signature inputs and the restore use the tracked state s(a),
+       the boundary state and then the element's latest write, and never
+       the datum that a read expects.
+     - ``transparent_read_first`` on both builds, contents checked word by
+       word and the result as the reference model predicts
+   * - RT-2
+     - A reset of ``rst_n`` in element 2 of March C- leaves 3,096 words
+       inverted, ``hold`` falls and RESULT is cleared, so neither the owner
+       nor software can tell. HOLD_LOST and a FAIL whose faulty read was
+       written back do the same
+     - Medium
+     - ``intact`` in the memory request is high as ``hold`` falls only where
+       every word is back (PASS, HOLD_TIMEOUT, ABORTED after its restore).
+       The specification states that ``rst_n`` clears every repair register,
+       so contents are lost across it until the power-up load ends.
+     - ``transparent_intact`` on both builds, ``intact`` at every way a
+       hold ends, reset in mid-test included
+   * - RT-3
+     - An owner leaves ``hold_ack`` high. ``hold`` may rise only while it is
+       low, the timeout counted only from the rise and ABORT covered only
+       the two phases, so BUSY stayed set and DONE never came
+     - Medium
+     - One limit counted from the start of the memory's turn covers both
+       waits and ends with HOLD_TIMEOUT, ABORT ends either wait at once,
+       and the group does not wait for the fall after it drops ``hold``.
+     - ``transparent_hold`` on both builds, with owners that never drop
+       ``hold_ack``, never raise it and drop it early, with and without
+       ABORT
+   * - RT-4
+     - Bank 1 is VALID and software writes XMASK_LO of node 3 in bank 1.
+       With the X-mask held in the node, the node takes the write and VALID
+       stays set, so a frame naming bank 1 that the specification rejects is
+       shifted with half a new mask and chain 35's X reaches output 3
+     - Medium
+     - The accept decision and the VALID clear stay with the other bank
+       registers under the same rules, a write meeting a header in the same
+       cycle included. An accepted write is forwarded to the nodes on one
+       narrow write bus, and reads are answered from the node.
+     - ``xmask_write_clears_valid`` and ``xmask_write_at_accept`` on both
+       builds
+   * - RT-5
+     - March C- on 512 x 8 with four backgrounds reads 24 times per address
+       in the prediction phase (5, then 6 for each later background with
+       element 0's added read, then the restore), 98,304 cycles against
+       the 86,016 of a formula without the added reads
+     - Low
+     - The read count of each phase counts the reads of the transformed
+       program over all backgrounds, the added and restore reads included,
+       and the specification gives the exact cycle count of both phases.
+     - ``transparent_cycles`` on both builds, with four backgrounds and a
+       program with a write-only element in the middle, against the
+       reference model

@@ -2699,7 +2699,8 @@ The reset program is March C-. The table gives it in the element format.
 ---------------------
 
 A run repeats the program over every background selected in
-CTRL.BACKGROUNDS, in ascending order of the bit. The background of a request
+CTRL.BACKGROUNDS, in ascending order of the bit. A value of zero runs the
+solid background alone, as 0x1 does. The background of a request
 depends on bit 0 of its ``row`` and ``col`` fields as issued (r0 and c0),
 also in spare-test mode. A write with INVERSE_k set writes the inverse
 background, and a read with INVERSE_k set expects it. The table lists the
@@ -2985,8 +2986,8 @@ issued element instance i (element k in background j) let
 - c_i = n_i + g_i, the cycles per address, and
 - rho be 1 where the restore runs and 0 otherwise.
 
-The prediction phase then lasts N_P = A x (sum of r_i + rho) cycles and the
-test phase N_T = A x (sum of c_i + 3 x rho) cycles. Each length is counted
+The prediction phase then lasts N_P = A x (rho + sum of r_i) cycles and the
+test phase N_T = A x (3 x rho + sum of c_i) cycles. Each length is counted
 from the phase's first request to its last request, both included. The table
 gives the figures for March C- (the reset program) on the largest memory of
 the large build, 512 rows by 8 column groups.
@@ -3054,8 +3055,10 @@ cycle in the range. The order of the events is always that of the table.
    * - STATUS.DONE and IRQ_STATUS.DONE set
      - The cycle after BUSY clears
 
-The first memory's turn starts at most M + 4 cycles after the cycle in which
-the START takes effect. Every field of a memory's record is written in the
+Where ``hold`` never rose, t_R is at most 2 cycles after T0 + L for
+HOLD_TIMEOUT and after t_A + 1 for an abort. The first memory's turn starts
+at most M + 4 cycles after the cycle in which the START takes effect
+(section 18.9). Every field of a memory's record is written in the
 same cycle t_R, so a read of RESULT and TSUMMARY never shows half a record,
 and every field of the run is final when BUSY clears. Where the transformed
 program issues nothing (one write-only element over one background), both
@@ -3070,9 +3073,8 @@ background that is 73,730 to 73,742 cycles.
 ~~~~~~~~~~~~
 
 A CTRL write with ABORT set and START clear, while the group is busy, aborts
-the run in either mode (section 18.9 gives the write rules). The abort takes
-effect in cycle t_A, two cycles after the write first appears on the group's
-configuration bus and one cycle before the group answers it. No memory turn
+the run in either mode. The abort takes effect in cycle t_A, as section 18.9
+gives for every CTRL write. No memory turn
 starts after t_A, and memories after the one in progress keep the code 0.
 A memory whose record was written in or before t_A keeps its result, and
 where t_A falls between two turns no memory gets ABORTED. BUSY clears at
@@ -3517,7 +3519,15 @@ as written only where byte 0 is strobed.
 A START clears DONE, ABORTED, BAD, FAILS, INTERMITTENTS, SUMMARY, TSUMMARY,
 SIG_PREDICT, SIG_TEST and every RESULT, and sets STATUS.TRANSPARENT to the
 mode of the new run. The written TRANSPARENT bit gives the mode of the run
-that the START begins. The table gives the outcome of a CTRL write. A
+that the START begins.
+
+A CTRL write that first appears on the group's configuration bus in cycle
+t_W is judged in t_W + 1 against the group's state in that cycle (idle or
+busy, ``fuse_loading``, ``chain_busy``). It takes effect in t_W + 2, one
+cycle before the group answers it, so a START or an ABORT acts from that
+cycle. At the APB4 port, with no other transaction in the way, PREADY of the
+write is high two cycles after it takes effect. The table gives the outcome
+of a CTRL write. A
 refused write completes with PSLVERR and writes no field.
 
 .. list-table::

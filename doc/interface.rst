@@ -294,7 +294,7 @@ first.
      - ``intact``
      - 32
      - High only in the cycle in which ``hold`` falls, when every word is
-       back at the value it had when ``hold`` rose
+       back at the value it had when the group took the memory
    * - ``sw_mem_req_t``
      - ``en``
      - 31
@@ -2597,6 +2597,32 @@ geometry class (g x M + m) mod 4, and its row count and column group count
 are taken from ``CFG.geom_rows`` and ``CFG.geom_cols`` of that class. Each
 address (row, column group) holds one word of 16 bits.
 
+Both builds have the four geometry classes of the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Rows
+     - Column groups
+     - Words
+   * - 0
+     - 512
+     - 8
+     - 4,096
+   * - 1
+     - 256
+     - 4
+     - 1,024
+   * - 2
+     - 384
+     - 8
+     - 3,072
+   * - 3
+     - 128
+     - 2
+     - 256
+
 With ``spare_sel`` at ``SW_SPARE_NONE`` the request addresses the main array
 through the repair port. A row held by an enabled spare row is read from
 that spare row, and a column group held by an enabled spare column group is
@@ -3037,15 +3063,15 @@ cycle in the range. The order of the events is always that of the table.
      - t_l + 1, the cycle after the first cycle from T0 in which
        ``hold_ack`` is low
    * - First prediction read, t_P
-     - t_a + 1 to t_a + 4
+     - t_a + 1 to t_a + 6
    * - Prediction reads
      - t_P to t_P + N_P - 1, one in every cycle
    * - First test request, t_T
-     - 1 to 6 cycles after the last prediction read
+     - 1 to 8 cycles after the last prediction read
    * - Test requests and gaps
      - t_T to t_Z = t_T + N_T - 1
    * - ``hold`` falls, ``intact`` valid, t_F
-     - t_Z + 2 to t_Z + 6
+     - t_Z + 2 to t_Z + 8
    * - RESULT, TSUMMARY, SIG_PREDICT, SIG_TEST and STATUS.BAD written
      - One cycle t_R, from t_F to t_F + 2
    * - Next selected memory, T0
@@ -3063,11 +3089,11 @@ same cycle t_R, so a read of RESULT and TSUMMARY never shows half a record,
 and every field of the run is final when BUSY clears. Where the transformed
 program issues nothing (one write-only element over one background), both
 phases are empty, the memory passes with both signatures zero, and ``hold``
-falls 2 to 10 cycles after t_a.
+falls 2 to 12 cycles after t_a.
 
 The memory is therefore held from t_a to t_F for N_P + N_T + 2 to
-N_P + N_T + 14 cycles. For the reset program on a 512 x 8 memory with one
-background that is 73,730 to 73,742 cycles.
+N_P + N_T + 20 cycles. For the reset program on a 512 x 8 memory with one
+background that is 73,730 to 73,748 cycles.
 
 18.8.6 Abort
 ~~~~~~~~~~~~
@@ -3108,11 +3134,11 @@ compared, so a fault in the memory is not detected and can leave a word
 changed.
 
 In the transparent mode the memory is given back (``hold`` low) at most
-A x (c_max + 3) + 6 cycles after t_A, where c_max is the largest c_i of the
+A x (c_max + 3) + 8 cycles after t_A, where c_max is the largest c_i of the
 issued instances, and DONE is set at most 7 cycles after that. An abort
 before the test phase gives the memory back in t_A + 1 and sets DONE by
 t_A + 8. For the reset program on a 512 x 8 memory, c_max is 3, so ``hold``
-is low within 24,582 cycles of t_A and DONE within 24,589. The worst case is an abort that takes
+is low within 24,584 cycles of t_A and DONE within 24,591. The worst case is an abort that takes
 effect in the cycle before the first test request, which leaves all 4,096
 addresses of element 1 and the restore.
 
@@ -3411,7 +3437,7 @@ and the MISR column gives both MISRs after it.
      - 0xF567_1225
 
 Both signatures end at 0xF567_1225, the memory passes, every word is back at
-its starting value and ``intact`` is high as ``hold`` falls, two to six
+its starting value and ``intact`` is high as ``hold`` falls, two to eight
 cycles after the write of row 19 in t_T + 59.
 
 18.9 Registers
@@ -3527,8 +3553,7 @@ busy, ``fuse_loading``, ``chain_busy``). It takes effect in t_W + 2, one
 cycle before the group answers it, so a START or an ABORT acts from that
 cycle. At the APB4 port, with no other transaction in the way, PREADY of the
 write is high two cycles after it takes effect. The table gives the outcome
-of a CTRL write. A
-refused write completes with PSLVERR and writes no field.
+of a CTRL write. A refused write completes with PSLVERR and writes no field.
 
 .. list-table::
    :header-rows: 1

@@ -3766,6 +3766,10 @@ resource.
    * - Transparent START while a fuse load runs, or right after a LOAD was
        accepted
      - Refused with PSLVERR, no effect
+   * - Fuse LOAD write in the cycle a transparent START is accepted, or
+       the reverse
+     - Cannot occur, because the configuration bus serves one transaction at
+       a time. The later of the two is refused
    * - Transparent START while a REPAIR_WRITE record still travels down the
        chain
      - Refused with PSLVERR, no effect

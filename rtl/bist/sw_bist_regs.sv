@@ -21,18 +21,28 @@ module sw_bist_regs #(
     input  cfg_req_t                            cfg_req,
     output cfg_rsp_t                            cfg_rsp,
     output logic                                start,
+    output logic                                abort,
+    output logic                                transparent,
+    output logic     [        15:0]             hold_limit,
     output logic     [REPEAT_W-1:0]             repeats,
     output logic     [         3:0]             backgrounds,
     output logic     [    MEMS-1:0]             mem_select,
     output logic     [ELEMENTS-1:0][ELEM_W-1:0] program_word,
     input  logic                                busy,
     input  logic                                finished,
+    input  logic                                fuse_loading,
+    input  logic                                chain_busy,
     input  logic     [   MEM_W-1:0]             current_mem,
     input  logic     [ PHASE_W-1:0]             phase,
     input  logic                                any_bad,
     input  logic     [        31:0]             fail_total,
     input  logic     [        31:0]             intermittent_total,
     input  logic     [        31:0]             summary,
+    input  logic     [        31:0]             sig_predict,
+    input  logic     [        31:0]             sig_test,
+    input  logic     [        31:0]             tsummary,
+    input  logic                                run_transparent,
+    input  logic                                run_aborted,
     input  logic     [    MEMS-1:0][      23:0] mem_result,
     input  repair_t  [    MEMS-1:0]             repair,
     output logic                                rec_valid,
@@ -59,6 +69,10 @@ module sw_bist_regs #(
   localparam logic [OFFSET_W-1:0] OFF_FAILS = 12'h018;
   localparam logic [OFFSET_W-1:0] OFF_INTERMITTENTS = 12'h01C;
   localparam logic [OFFSET_W-1:0] OFF_SUMMARY = 12'h020;
+  localparam logic [OFFSET_W-1:0] OFF_HOLD_LIMIT = 12'h024;
+  localparam logic [OFFSET_W-1:0] OFF_SIG_PREDICT = 12'h028;
+  localparam logic [OFFSET_W-1:0] OFF_SIG_TEST = 12'h02C;
+  localparam logic [OFFSET_W-1:0] OFF_TSUMMARY = 12'h030;
   localparam logic [OFFSET_W-1:0] OFF_PROGRAM = 12'h040;
   localparam logic [OFFSET_W-1:0] OFF_RESULT = 12'h100;
   localparam logic [OFFSET_W-1:0] OFF_REPAIR = 12'h200;
@@ -70,6 +84,8 @@ module sw_bist_regs #(
 
   localparam logic [ELEM_W-1:0] ELEM_MASK = 20'hF_FF37;
   localparam logic [REPEAT_W-1:0] REPEATS_RESET = 3'd3;
+  localparam logic [15:0] HOLD_LIMIT_RESET = 16'd1024;
+  localparam logic [15:0] HOLD_LIMIT_MIN = 16'd8;
 
   // --------------------------------------------------------------------------
   // Request capture
@@ -125,6 +141,10 @@ module sw_bist_regs #(
   logic             is_fails;
   logic             is_intermittents;
   logic             is_summary;
+  logic             is_hold_limit;
+  logic             is_sig_predict;
+  logic             is_sig_test;
+  logic             is_tsummary;
   logic             is_program;
   logic             is_result;
   logic             is_repair;
@@ -150,31 +170,47 @@ module sw_bist_regs #(
   assign is_fails = (access_offset == OFF_FAILS);
   assign is_intermittents = (access_offset == OFF_INTERMITTENTS);
   assign is_summary = (access_offset == OFF_SUMMARY);
+  assign is_hold_limit = (access_offset == OFF_HOLD_LIMIT);
+  assign is_sig_predict = (access_offset == OFF_SIG_PREDICT);
+  assign is_sig_test = (access_offset == OFF_SIG_TEST);
+  assign is_tsummary = (access_offset == OFF_TSUMMARY);
   assign is_program = !misaligned && (access_offset[OFFSET_W-1:6] == OFF_PROGRAM[OFFSET_W-1:6]);
   assign is_result = !misaligned && mem_in_range &&
       (access_offset[OFFSET_W-1:8] == OFF_RESULT[OFFSET_W-1:8]);
   assign is_repair = !misaligned && mem_in_range &&
       (access_offset[OFFSET_W-1:8] == OFF_REPAIR[OFFSET_W-1:8]);
 
-  assign read_only = is_status || is_fails || is_intermittents || is_summary || is_result ||
-      is_repair;
+  assign read_only = is_status || is_fails || is_intermittents || is_summary || is_sig_predict ||
+      is_sig_test || is_tsummary || is_result || is_repair;
 
   always_comb begin
     decode_err = 1'b1;
     if (read_only) decode_err = access_write;
-    else if (is_ctrl || is_irq_status || is_irq_enable || is_select || is_program) begin
+    else if (is_ctrl || is_irq_status || is_irq_enable || is_select || is_hold_limit ||
+             is_program) begin
       decode_err = 1'b0;
     end else if (is_repair_write) decode_err = 1'b0;
   end
 
-  // Configuration and repair writes are refused while the group is busy
-  assign config_write = access_write && (is_ctrl || is_select || is_program || is_repair_write);
-  // A start is refused while element 0 has no operation
+  // Configuration and repair writes are refused while the group is busy, except
+  // a CTRL write that sets ABORT without START, which only aborts.
   logic empty_program;
+  logic ctrl_start;
+  logic ctrl_abort;
+  logic abort_only;
 
+  assign config_write = access_write &&
+      (is_ctrl || is_select || is_hold_limit || is_program || is_repair_write);
   assign empty_program = (program_word[0][2:0] == 3'd0);
-  assign refused = (config_write && busy) ||
-      (access_write && is_ctrl && access_strb[0] && access_wdata[0] && empty_program);
+  assign ctrl_start = access_write && is_ctrl && access_strb[0] && access_wdata[0];
+  assign ctrl_abort = access_write && is_ctrl && access_strb[0] && access_wdata[1];
+  assign abort_only = ctrl_abort && !ctrl_start;
+
+  // A start is refused while element 0 has no operation, and a transparent
+  // start while a fuse load runs or the chain still carries a record.
+  assign refused = (config_write && busy && !abort_only) || (ctrl_start && ctrl_abort) ||
+      (ctrl_start && empty_program) ||
+      (ctrl_start && access_wdata[2] && (fuse_loading || chain_busy));
 
   // --------------------------------------------------------------------------
   // Writes
@@ -184,23 +220,30 @@ module sw_bist_regs #(
   logic irq_done;
   logic irq_enable;
   logic done_flag;
+  logic [15:0] hold_limit_value;
 
   assign do_write = access_valid && access_write && !decode_err && !refused;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start        <= 1'b0;
-      repeats      <= REPEATS_RESET;
-      backgrounds  <= 4'b0001;
-      mem_select   <= '1;
-      program_word <= MARCH_C_MINUS;
-      irq_enable   <= 1'b0;
+      start            <= 1'b0;
+      abort            <= 1'b0;
+      transparent      <= 1'b0;
+      repeats          <= REPEATS_RESET;
+      backgrounds      <= 4'b0001;
+      mem_select       <= '1;
+      hold_limit_value <= HOLD_LIMIT_RESET;
+      program_word     <= MARCH_C_MINUS;
+      irq_enable       <= 1'b0;
     end else begin
       start <= 1'b0;
-      if (do_write && is_ctrl) begin
+      abort <= 1'b0;
+      if (do_write && is_ctrl && busy) abort <= 1'b1;
+      if (do_write && is_ctrl && !busy) begin
         if (access_strb[0]) begin
-          start   <= access_wdata[0];
-          repeats <= access_wdata[6:4];
+          start       <= access_wdata[0];
+          transparent <= access_wdata[2];
+          repeats     <= access_wdata[6:4];
         end
         if (access_strb[1]) backgrounds <= access_wdata[11:8];
       end
@@ -208,6 +251,10 @@ module sw_bist_regs #(
         for (int b = 0; b < MEMS / 8; b++) begin
           if (access_strb[b]) mem_select[8*b+:8] <= access_wdata[8*b+:8];
         end
+      end
+      if (do_write && is_hold_limit) begin
+        if (access_strb[0]) hold_limit_value[7:0] <= access_wdata[7:0];
+        if (access_strb[1]) hold_limit_value[15:8] <= access_wdata[15:8];
       end
       if (do_write && is_program) begin
         logic [ELEM_W-1:0] value;
@@ -220,6 +267,9 @@ module sw_bist_regs #(
       if (do_write && is_irq_enable && access_strb[0]) irq_enable <= access_wdata[0];
     end
   end
+
+  // HOLD_LIMIT reads back as written, and a value below the floor acts as the floor
+  assign hold_limit = (hold_limit_value < HOLD_LIMIT_MIN) ? HOLD_LIMIT_MIN : hold_limit_value;
 
   // The clear of a write-one-to-clear loses to a completion in the same cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -287,11 +337,13 @@ module sw_bist_regs #(
   always_comb begin
     direct_rdata = '0;
     if (!access_write) begin
-      if (is_ctrl) direct_rdata = {20'd0, backgrounds, 1'b0, repeats, 4'd0};
+      if (is_ctrl) direct_rdata = {20'd0, backgrounds, 1'b0, repeats, 1'b0, transparent, 2'd0};
       else if (is_status) begin
         direct_rdata[0]        = busy;
         direct_rdata[1]        = done_flag;
         direct_rdata[2]        = any_bad;
+        direct_rdata[3]        = run_transparent;
+        direct_rdata[4]        = run_aborted;
         direct_rdata[8+:MEM_W] = current_mem;
         direct_rdata[19:16]    = phase;
       end else if (is_irq_status) direct_rdata[0] = irq_done;
@@ -300,6 +352,10 @@ module sw_bist_regs #(
       else if (is_fails) direct_rdata = fail_total;
       else if (is_intermittents) direct_rdata = intermittent_total;
       else if (is_summary) direct_rdata = summary;
+      else if (is_hold_limit) direct_rdata = 32'(hold_limit_value);
+      else if (is_sig_predict) direct_rdata = sig_predict;
+      else if (is_sig_test) direct_rdata = sig_test;
+      else if (is_tsummary) direct_rdata = tsummary;
       else if (is_program) direct_rdata = 32'(program_word[program_index]);
       else if (is_result) direct_rdata = 32'(mem_result[mem_index]);
       else if (is_repair) direct_rdata = repair_word;
@@ -355,6 +411,20 @@ module sw_bist_regs #(
   ));
   a_no_start_when_busy :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+  a_start_abort_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(start && abort));
+  a_abort_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |=> !abort);
+  a_abort_needs_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> $past(busy));
+  a_transparent_start_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) start && transparent |-> $past(
+      !fuse_loading && !chain_busy
+  ));
+  a_mode_stable_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |=> $stable(transparent));
+  a_hold_limit_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_limit >= HOLD_LIMIT_MIN);
 `endif
 
 endmodule

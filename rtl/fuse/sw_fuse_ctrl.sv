@@ -30,6 +30,8 @@ module sw_fuse_ctrl #(
     input  logic      [ GROUPS-1:0][ ADDR_W-1:0] col_addr,
     input  cfg_req_t                             cfg_req,
     output cfg_rsp_t                             cfg_rsp,
+    input  logic                                 transparent_busy,
+    output logic                                 load_busy,
     output logic                                 load_done,
     output logic                                 load_fail,
     output logic                                 irq
@@ -58,7 +60,6 @@ module sw_fuse_ctrl #(
   logic                   image_start;
   logic [FUSE_ADDR_W-1:0] image_index;
   logic                   busy;
-  logic                   load_busy;
   logic                   program_busy;
   logic                   image_busy;
   logic                   load_go;
@@ -432,6 +433,7 @@ module sw_fuse_ctrl #(
       .image_start(image_start),
       .image_index(image_index),
       .busy(busy),
+      .transparent_busy(transparent_busy),
       .load_done(load_done),
       .load_fail(load_fail),
       .program_done(program_done),

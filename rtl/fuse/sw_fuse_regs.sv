@@ -20,6 +20,7 @@ module sw_fuse_regs #(
     output logic                       image_start,
     output logic     [FUSE_ADDR_W-1:0] image_index,
     input  logic                       busy,
+    input  logic                       transparent_busy,
     input  logic                       load_done,
     input  logic                       load_fail,
     input  logic                       program_done,
@@ -47,6 +48,7 @@ module sw_fuse_regs #(
   localparam logic [OFFSET_W-1:0] OFF_ERRORS = 12'h010;
   localparam logic [OFFSET_W-1:0] OFF_LOAD_INFO = 12'h014;
   localparam logic [OFFSET_W-1:0] OFF_PROGRAM_INFO = 12'h018;
+  localparam logic [OFFSET_W-1:0] OFF_REFUSED = 12'h01C;
   localparam logic [OFFSET_W-1:0] OFF_IMAGE_INDEX = 12'h020;
   localparam logic [OFFSET_W-1:0] OFF_IMAGE_LOW = 12'h024;
   localparam logic [OFFSET_W-1:0] OFF_IMAGE_HIGH = 12'h028;
@@ -102,6 +104,7 @@ module sw_fuse_regs #(
   logic is_errors;
   logic is_load_info;
   logic is_program_info;
+  logic is_refused;
   logic is_image_index;
   logic is_image_low;
   logic is_image_high;
@@ -118,21 +121,29 @@ module sw_fuse_regs #(
   assign is_errors = access_offset == OFF_ERRORS;
   assign is_load_info = access_offset == OFF_LOAD_INFO;
   assign is_program_info = access_offset == OFF_PROGRAM_INFO;
+  assign is_refused = access_offset == OFF_REFUSED;
   assign is_image_index = access_offset == OFF_IMAGE_INDEX;
   assign is_image_low = access_offset == OFF_IMAGE_LOW;
   assign is_image_high = access_offset == OFF_IMAGE_HIGH;
 
   assign writable = is_ctrl || is_irq_status || is_irq_enable || is_image_index;
   assign mapped = writable || is_status || is_errors || is_load_info || is_program_info ||
-      is_image_low || is_image_high;
+      is_refused || is_image_low || is_image_high;
 
   // A start is refused while an operation runs, and programming also needs a
   // finished load without the flag, because only such a load tells which
-  // records the image holds.
+  // records the image holds. A load is also refused while a BIST group runs a
+  // transparent test, because its broadcast would remap the memory under test.
+  logic load_blocked;
+
+  assign load_blocked = access_write && is_ctrl && access_strb && access_wdata[0] &&
+      transparent_busy;
+
   always_comb begin
     refused = 1'b0;
     if (access_write && is_ctrl && access_strb) begin
       if ((access_wdata[0] || access_wdata[1]) && busy) refused = 1'b1;
+      if (load_blocked) refused = 1'b1;
       if (access_wdata[1] && (!load_done || load_fail)) refused = 1'b1;
       if (access_wdata[0] && access_wdata[1]) refused = 1'b1;
     end
@@ -176,6 +187,20 @@ module sw_fuse_regs #(
   assign irq = |(irq_status & irq_enable);
 
   // --------------------------------------------------------------------------
+  // Refused loads
+  // --------------------------------------------------------------------------
+
+  logic [7:0] refused_loads;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_loads <= '0;
+    end else if (access_valid && load_blocked && refused_loads != 8'hFF) begin
+      refused_loads <= refused_loads + 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Read data and answer
   // --------------------------------------------------------------------------
 
@@ -199,6 +224,7 @@ module sw_fuse_regs #(
     if (is_errors) read_value = error_counts;
     if (is_load_info) read_value = load_info;
     if (is_program_info) read_value = program_info;
+    if (is_refused) read_value[7:0] = refused_loads;
     if (is_image_index) read_value[FUSE_ADDR_W-1:0] = image_index;
     if (is_image_low) read_value = image_word[31:0];
     if (is_image_high) read_value = image_word[63:32];
@@ -229,6 +255,8 @@ module sw_fuse_regs #(
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       load_start || program_start || image_start |-> !busy);
+  a_no_load_in_transparent_test :
+  assert property (@(posedge clk) disable iff (!rst_n) load_start |-> $past(!transparent_busy));
 `endif
 
 endmodule

@@ -25,6 +25,8 @@ interface fuse_if #(
   logic                [ GROUPS-1:0][LOCAL_W-1:0] col_mem;
   logic                [ GROUPS-1:0][        1:0] col_elem;
   logic                [ GROUPS-1:0][ ADDR_W-1:0] col_addr;
+  logic                                           transparent_busy;
+  logic                                           load_busy;
   logic                                           load_done;
   logic                                           load_fail;
   logic                                           irq;

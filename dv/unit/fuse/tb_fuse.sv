@@ -34,27 +34,29 @@ module tb_fuse;
       .cfg_req_t (sw_cfg_req_t),
       .cfg_rsp_t (sw_cfg_rsp_t)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (vif.rst_n),
-      .fuse_req     (fuse_req),
-      .fuse_rsp     (fuse_rsp),
-      .rec_valid    (vif.rec_valid),
-      .rec_ready    (vif.rec_ready),
-      .rec_mem      (vif.rec_mem),
-      .rec_elem     (vif.rec_elem),
-      .rec_addr     (vif.rec_addr),
-      .collect_start(vif.collect_start),
-      .collect_busy (vif.collect_busy),
-      .col_valid    (vif.col_valid),
-      .col_ready    (vif.col_ready),
-      .col_mem      (vif.col_mem),
-      .col_elem     (vif.col_elem),
-      .col_addr     (vif.col_addr),
-      .cfg_req      (vif.cfg_req),
-      .cfg_rsp      (vif.cfg_rsp),
-      .load_done    (vif.load_done),
-      .load_fail    (vif.load_fail),
-      .irq          (vif.irq)
+      .clk             (clk),
+      .rst_n           (vif.rst_n),
+      .fuse_req        (fuse_req),
+      .fuse_rsp        (fuse_rsp),
+      .rec_valid       (vif.rec_valid),
+      .rec_ready       (vif.rec_ready),
+      .rec_mem         (vif.rec_mem),
+      .rec_elem        (vif.rec_elem),
+      .rec_addr        (vif.rec_addr),
+      .collect_start   (vif.collect_start),
+      .collect_busy    (vif.collect_busy),
+      .col_valid       (vif.col_valid),
+      .col_ready       (vif.col_ready),
+      .col_mem         (vif.col_mem),
+      .col_elem        (vif.col_elem),
+      .col_addr        (vif.col_addr),
+      .cfg_req         (vif.cfg_req),
+      .cfg_rsp         (vif.cfg_rsp),
+      .transparent_busy(vif.transparent_busy),
+      .load_busy       (vif.load_busy),
+      .load_done       (vif.load_done),
+      .load_fail       (vif.load_fail),
+      .irq             (vif.irq)
   );
 
   sw_efuse_model #(
@@ -92,6 +94,18 @@ module tb_fuse;
   end
 
   // --------------------------------------------------------------------------
+  // Load flag
+  // --------------------------------------------------------------------------
+
+  // load_busy covers every cycle in which load_done is low, the power-up load
+  // included.
+  always @(posedge clk) begin
+    if (vif.rst_n && !vif.load_done && !vif.load_busy) begin
+      $fatal(1, "load_busy low while load_done is low");
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Cycle count and watchdog
   // --------------------------------------------------------------------------
 
@@ -108,14 +122,15 @@ module tb_fuse;
 
   initial begin
     fuse_env env;
-    vif.rst_n        = 1'b0;
-    vif.cfg_req      = '0;
-    vif.rec_ready    = '0;
-    vif.collect_busy = '0;
-    vif.col_valid    = '0;
-    vif.col_mem      = '0;
-    vif.col_elem     = '0;
-    vif.col_addr     = '0;
+    vif.rst_n            = 1'b0;
+    vif.cfg_req          = '0;
+    vif.transparent_busy = 1'b0;
+    vif.rec_ready        = '0;
+    vif.collect_busy     = '0;
+    vif.col_valid        = '0;
+    vif.col_mem          = '0;
+    vif.col_elem         = '0;
+    vif.col_addr         = '0;
     void'($urandom(32'(tb_seed())));
     wait (sw_efuse_pkg::state != null);
     env = new(vif);

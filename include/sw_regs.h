@@ -220,6 +220,211 @@
 #define SW_NODE_REG(n, reg)         (SW_NODE_BASE(n) + (reg))
 
 /* -------------------------------------------------------------------------- */
+/* BIST groups                                                                */
+/* -------------------------------------------------------------------------- */
+
+#define SW_BIST_STRIDE              0x01000u
+#define SW_BIST_BASE(g)             (SW_BASE_BIST + (uint32_t)(g) * SW_BIST_STRIDE)
+
+#define SW_BIST_CTRL                0x000u
+#define SW_BIST_STATUS              0x004u
+#define SW_BIST_IRQ_STATUS          0x008u
+#define SW_BIST_IRQ_ENABLE          0x00Cu
+#define SW_BIST_MEM_SELECT          0x010u
+#define SW_BIST_REPAIR_WRITE        0x014u
+#define SW_BIST_FAILS               0x018u
+#define SW_BIST_INTERMITTENTS       0x01Cu
+#define SW_BIST_SUMMARY             0x020u
+#define SW_BIST_HOLD_LIMIT          0x024u
+#define SW_BIST_SIG_PREDICT         0x028u
+#define SW_BIST_SIG_TEST            0x02Cu
+#define SW_BIST_TSUMMARY            0x030u
+#define SW_BIST_PROGRAM(e)          (0x040u + 4u * (uint32_t)(e))
+#define SW_BIST_RESULT(m)           (0x100u + 4u * (uint32_t)(m))
+#define SW_BIST_REPAIR(m)           (0x200u + 4u * (uint32_t)(m))
+
+#define SW_BIST_ELEMENTS            16u
+
+/* CTRL */
+#define SW_BIST_CTRL_START          (1u << 0)
+#define SW_BIST_CTRL_ABORT          (1u << 1)
+#define SW_BIST_CTRL_TRANSPARENT    (1u << 2)
+#define SW_BIST_CTRL_REPEATS_SHIFT  4u
+#define SW_BIST_CTRL_REPEATS_MASK   0x00000070u
+#define SW_BIST_CTRL_BG_SHIFT       8u
+#define SW_BIST_CTRL_BG_MASK        0x00000F00u
+#define SW_BIST_CTRL_RESET          0x00000130u
+
+/* CTRL.BACKGROUNDS */
+#define SW_BIST_BG_SOLID            (1u << 0)
+#define SW_BIST_BG_CHECKER          (1u << 1)
+#define SW_BIST_BG_ROW_STRIPE       (1u << 2)
+#define SW_BIST_BG_COL_STRIPE       (1u << 3)
+
+/* STATUS */
+#define SW_BIST_STATUS_BUSY         (1u << 0)
+#define SW_BIST_STATUS_DONE         (1u << 1)
+#define SW_BIST_STATUS_BAD          (1u << 2)
+#define SW_BIST_STATUS_TRANSPARENT  (1u << 3)
+#define SW_BIST_STATUS_ABORTED      (1u << 4)
+#define SW_BIST_STATUS_MEM_SHIFT    8u
+#define SW_BIST_STATUS_MEM_MASK     0x00001F00u
+#define SW_BIST_STATUS_PHASE_SHIFT  16u
+#define SW_BIST_STATUS_PHASE_MASK   0x000F0000u
+
+/* STATUS.PHASE of a transparent run */
+#define SW_BIST_PHASE_IDLE          0u
+#define SW_BIST_PHASE_HOLD_WAIT     12u
+#define SW_BIST_PHASE_PREDICT       13u
+#define SW_BIST_PHASE_TEST          14u
+#define SW_BIST_PHASE_RELEASE       15u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define SW_BIST_IRQ_DONE            (1u << 0)
+
+/* REPAIR_WRITE */
+#define SW_BIST_RW_MEM_SHIFT        0u
+#define SW_BIST_RW_MEM_MASK         0x0000001Fu
+#define SW_BIST_RW_ELEM_SHIFT       8u
+#define SW_BIST_RW_ELEM_MASK        0x00000300u
+#define SW_BIST_RW_ENABLE           (1u << 10)
+#define SW_BIST_RW_ADDR_SHIFT       16u
+#define SW_BIST_RW_ADDR_MASK        0x01FF0000u
+
+/* Spare elements */
+#define SW_BIST_SPARE_ROW0          0u
+#define SW_BIST_SPARE_ROW1          1u
+#define SW_BIST_SPARE_COL0          2u
+#define SW_BIST_SPARE_COL1          3u
+
+/* SUMMARY, 8-bit counts */
+#define SW_BIST_SUM_CLEAN_SHIFT     0u
+#define SW_BIST_SUM_REPAIRED_SHIFT  8u
+#define SW_BIST_SUM_UNREPAIR_SHIFT  16u
+#define SW_BIST_SUM_VFAIL_SHIFT     24u
+#define SW_BIST_SUM_MASK            0x000000FFu
+
+/* HOLD_LIMIT, in cycles */
+#define SW_BIST_HOLD_LIMIT_MASK     0x0000FFFFu
+#define SW_BIST_HOLD_LIMIT_RESET    1024u
+#define SW_BIST_HOLD_LIMIT_MIN      8u
+
+/* TSUMMARY, 6-bit counts of the transparent results */
+#define SW_BIST_TSUM_PASS_SHIFT     0u
+#define SW_BIST_TSUM_FAIL_SHIFT     6u
+#define SW_BIST_TSUM_TIMEOUT_SHIFT  12u
+#define SW_BIST_TSUM_LOST_SHIFT     18u
+#define SW_BIST_TSUM_ABORTED_SHIFT  24u
+#define SW_BIST_TSUM_MASK           0x0000003Fu
+
+/* PROGRAM element */
+#define SW_BIST_ELEM_COUNT_MASK     0x00000007u
+#define SW_BIST_ELEM_DOWN           (1u << 4)
+#define SW_BIST_ELEM_FAST_COL       (1u << 5)
+#define SW_BIST_ELEM_WRITE(k)       (1u << (8u + 2u * (uint32_t)(k)))
+#define SW_BIST_ELEM_INVERSE(k)     (1u << (9u + 2u * (uint32_t)(k)))
+#define SW_BIST_ELEM_MASK           0x000FFF37u
+
+/* RESULT */
+#define SW_BIST_RESULT_CODE_MASK    0x0000000Fu
+#define SW_BIST_RESULT_SPARES_SHIFT 4u
+#define SW_BIST_RESULT_SPARES_MASK  0x000000F0u
+#define SW_BIST_RESULT_SOLID_SHIFT  8u
+#define SW_BIST_RESULT_SOLID_MASK   0x0000FF00u
+#define SW_BIST_RESULT_INTERM_SHIFT 16u
+#define SW_BIST_RESULT_INTERM_MASK  0x00FF0000u
+
+/* RESULT codes */
+#define SW_BIST_CODE_NONE           0u
+#define SW_BIST_CODE_CLEAN          1u
+#define SW_BIST_CODE_REPAIRED       2u
+#define SW_BIST_CODE_UNREPAIRABLE   3u
+#define SW_BIST_CODE_VERIFY_FAIL    4u
+#define SW_BIST_CODE_PASS           5u
+#define SW_BIST_CODE_FAIL           6u
+#define SW_BIST_CODE_HOLD_TIMEOUT   7u
+#define SW_BIST_CODE_HOLD_LOST      8u
+#define SW_BIST_CODE_ABORTED        9u
+
+/* REPAIR */
+#define SW_BIST_REPAIR_ROW0_SHIFT   0u
+#define SW_BIST_REPAIR_ROW0_MASK    0x000001FFu
+#define SW_BIST_REPAIR_ROW0_EN      (1u << 9)
+#define SW_BIST_REPAIR_ROW1_SHIFT   10u
+#define SW_BIST_REPAIR_ROW1_MASK    0x0007FC00u
+#define SW_BIST_REPAIR_ROW1_EN      (1u << 19)
+#define SW_BIST_REPAIR_COL0_SHIFT   20u
+#define SW_BIST_REPAIR_COL0_MASK    0x00700000u
+#define SW_BIST_REPAIR_COL0_EN      (1u << 23)
+#define SW_BIST_REPAIR_COL1_SHIFT   24u
+#define SW_BIST_REPAIR_COL1_MASK    0x07000000u
+#define SW_BIST_REPAIR_COL1_EN      (1u << 27)
+
+#define SW_BIST_REG(g, reg)         (SW_BIST_BASE(g) + (reg))
+
+/* -------------------------------------------------------------------------- */
+/* Fuse controller                                                            */
+/* -------------------------------------------------------------------------- */
+
+#define SW_FUSE_CTRL                0x000u
+#define SW_FUSE_STATUS              0x004u
+#define SW_FUSE_IRQ_STATUS          0x008u
+#define SW_FUSE_IRQ_ENABLE          0x00Cu
+#define SW_FUSE_ERRORS              0x010u
+#define SW_FUSE_LOAD_INFO           0x014u
+#define SW_FUSE_PROGRAM_INFO        0x018u
+#define SW_FUSE_REFUSED             0x01Cu
+#define SW_FUSE_IMAGE_INDEX         0x020u
+#define SW_FUSE_IMAGE_LOW           0x024u
+#define SW_FUSE_IMAGE_HIGH          0x028u
+
+/* CTRL, write one */
+#define SW_FUSE_CTRL_LOAD           (1u << 0)
+#define SW_FUSE_CTRL_PROGRAM        (1u << 1)
+
+/* STATUS */
+#define SW_FUSE_STATUS_BUSY         (1u << 0)
+#define SW_FUSE_STATUS_LOAD_DONE    (1u << 1)
+#define SW_FUSE_STATUS_LOAD_FAIL    (1u << 2)
+#define SW_FUSE_STATUS_PROGRAM_DONE (1u << 3)
+#define SW_FUSE_STATUS_PROGRAM_FAIL (1u << 4)
+#define SW_FUSE_STATUS_FULL         (1u << 5)
+#define SW_FUSE_STATUS_IMAGE_VALID  (1u << 6)
+#define SW_FUSE_STATUS_FALLBACK     (1u << 7)
+#define SW_FUSE_STATUS_FREE_SHIFT   8u
+#define SW_FUSE_STATUS_FREE_MASK    0x0000FF00u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define SW_FUSE_IRQ_LOAD_DONE       (1u << 0)
+#define SW_FUSE_IRQ_LOAD_FAIL       (1u << 1)
+#define SW_FUSE_IRQ_PROGRAM_DONE    (1u << 2)
+#define SW_FUSE_IRQ_PROGRAM_FAIL    (1u << 3)
+#define SW_FUSE_IRQ_FULL            (1u << 4)
+#define SW_FUSE_IRQ_ALL             0x0000001Fu
+
+/* ERRORS, LOAD_INFO and PROGRAM_INFO hold four 8-bit counts each */
+#define SW_FUSE_ERR_CORR_A_SHIFT    0u
+#define SW_FUSE_ERR_CORR_B_SHIFT    8u
+#define SW_FUSE_ERR_BAD_A_SHIFT     16u
+#define SW_FUSE_ERR_BAD_B_SHIFT     24u
+#define SW_FUSE_LI_INSERTIONS_SHIFT 0u
+#define SW_FUSE_LI_RECORDS_SHIFT    8u
+#define SW_FUSE_LI_FALLBACKS_SHIFT  16u
+#define SW_FUSE_LI_WORDS_SHIFT      24u
+#define SW_FUSE_PI_COLLECTED_SHIFT  0u
+#define SW_FUSE_PI_NEW_SHIFT        8u
+#define SW_FUSE_PI_CORRECTED_SHIFT  16u
+#define SW_FUSE_PI_HEADER_SHIFT     24u
+#define SW_FUSE_COUNT_MASK          0x000000FFu
+
+/* REFUSED */
+#define SW_FUSE_REFUSED_LOADS_MASK  0x000000FFu
+
+#define SW_FUSE_IMAGE_INDEX_MASK    0x0000003Fu
+
+#define SW_FUSE_REG(reg)            (SW_BASE_FUSE + (reg))
+
+/* -------------------------------------------------------------------------- */
 /* In-system source                                                           */
 /* -------------------------------------------------------------------------- */
 

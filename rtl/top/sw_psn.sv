@@ -484,6 +484,8 @@ module sw_psn #(
   logic [GROUPS-1:0][MEM_W-1:0] col_mem;
   logic [GROUPS-1:0][      1:0] col_elem;
   logic [GROUPS-1:0][ROW_W-1:0] col_addr;
+  logic [GROUPS-1:0]            group_transparent;
+  logic                         fuse_loading;
 
   sw_fuse_ctrl #(
       .CFG       (CFG),
@@ -492,27 +494,29 @@ module sw_psn #(
       .cfg_req_t (cfg_req_t),
       .cfg_rsp_t (cfg_rsp_t)
   ) u_fuse_ctrl (
-      .clk          (clk),
-      .rst_n        (clk_rst_n),
-      .fuse_req     (fuse_req),
-      .fuse_rsp     (fuse_rsp),
-      .rec_valid    (fuse_rec_valid),
-      .rec_ready    (fuse_rec_ready),
-      .rec_mem      (fuse_rec_mem),
-      .rec_elem     (fuse_rec_elem),
-      .rec_addr     (fuse_rec_addr),
-      .collect_start(collect_start),
-      .collect_busy (collect_busy),
-      .col_valid    (col_valid),
-      .col_ready    (col_ready),
-      .col_mem      (col_mem),
-      .col_elem     (col_elem),
-      .col_addr     (col_addr),
-      .cfg_req      (cfg_req),
-      .cfg_rsp      (fuse_cfg_rsp),
-      .load_done    (repair_done),
-      .load_fail    (repair_fail),
-      .irq          (fuse_irq)
+      .clk             (clk),
+      .rst_n           (clk_rst_n),
+      .fuse_req        (fuse_req),
+      .fuse_rsp        (fuse_rsp),
+      .rec_valid       (fuse_rec_valid),
+      .rec_ready       (fuse_rec_ready),
+      .rec_mem         (fuse_rec_mem),
+      .rec_elem        (fuse_rec_elem),
+      .rec_addr        (fuse_rec_addr),
+      .collect_start   (collect_start),
+      .collect_busy    (collect_busy),
+      .col_valid       (col_valid),
+      .col_ready       (col_ready),
+      .col_mem         (col_mem),
+      .col_elem        (col_elem),
+      .col_addr        (col_addr),
+      .cfg_req         (cfg_req),
+      .cfg_rsp         (fuse_cfg_rsp),
+      .transparent_busy(|group_transparent),
+      .load_busy       (fuse_loading),
+      .load_done       (repair_done),
+      .load_fail       (repair_fail),
+      .irq             (fuse_irq)
   );
 
   // --------------------------------------------------------------------------
@@ -544,21 +548,23 @@ module sw_psn #(
         .cfg_req_t(cfg_req_t),
         .cfg_rsp_t(cfg_rsp_t)
     ) u_bist_group (
-        .clk       (clk),
-        .rst_n     (clk_rst_n),
-        .mem_req   (mem_req[g*MEMS+:MEMS]),
-        .mem_rsp   (mem_rsp[g*MEMS+:MEMS]),
-        .repair    (chain_repair),
-        .chain_busy(chain_busy),
-        .rec_valid (group_valid),
-        .rec_ready (group_ready),
-        .rec_mem   (group_mem),
-        .rec_elem  (group_elem),
-        .rec_enable(group_enable),
-        .rec_addr  (group_addr),
-        .cfg_req   (cfg_req),
-        .cfg_rsp   (bist_cfg_rsp[g]),
-        .done_irq  (bist_irq[g])
+        .clk             (clk),
+        .rst_n           (clk_rst_n),
+        .mem_req         (mem_req[g*MEMS+:MEMS]),
+        .mem_rsp         (mem_rsp[g*MEMS+:MEMS]),
+        .repair          (chain_repair),
+        .chain_busy      (chain_busy),
+        .fuse_loading    (fuse_loading),
+        .transparent_busy(group_transparent[g]),
+        .rec_valid       (group_valid),
+        .rec_ready       (group_ready),
+        .rec_mem         (group_mem),
+        .rec_elem        (group_elem),
+        .rec_enable      (group_enable),
+        .rec_addr        (group_addr),
+        .cfg_req         (cfg_req),
+        .cfg_rsp         (bist_cfg_rsp[g]),
+        .done_irq        (bist_irq[g])
     );
 
     // Writers by priority: fuse controller, analysis, registers
@@ -621,6 +627,8 @@ module sw_psn #(
   ));
   a_mem_quiet_in_reset :
   assert property (@(posedge clk) !clk_rst_n |-> !(|mem_req));
+  a_load_apart_from_transparent :
+  assert property (@(posedge clk) disable iff (!clk_rst_n) !(fuse_loading && (|group_transparent)));
   a_repair_done_not_in_reset :
   assert property (@(posedge clk) !clk_rst_n |-> !repair_done);
 `endif

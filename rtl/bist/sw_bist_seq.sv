@@ -2,14 +2,12 @@
 // sw_bist_seq.sv : March operation pipeline with repeat-to-confirm
 // ============================================================================
 
-module sw_bist_seq #(
+module sw_bist_seq
+  import sw_bist_pkg::*;
+#(
     parameter type mem_req_t = sw_pkg::sw_mem_req_t,
     localparam int unsigned ROW_W = sw_pkg::SW_MEM_ROW_W,
     localparam int unsigned COL_W = sw_pkg::SW_MEM_COL_W,
-    localparam int unsigned DATA_W = sw_pkg::SW_MEM_DATA_W,
-    localparam int unsigned ELEMENTS = 16,
-    localparam int unsigned ELEM_W = 20,
-    localparam int unsigned MODE_W = 2,
     localparam int unsigned REPEAT_W = 3
 ) (
     input  logic                                clk,
@@ -21,10 +19,17 @@ module sw_bist_seq #(
     input  logic     [ELEMENTS-1:0][ELEM_W-1:0] program_word,
     input  logic     [         3:0]             backgrounds,
     input  logic     [REPEAT_W-1:0]             repeats,
+    input  logic                                abort_run,
+    input  logic                                stop,
+    input  logic                                clear,
     output mem_req_t                            req,
     input  logic     [  DATA_W-1:0]             rdata,
     output logic                                busy,
     output logic                                done,
+    output logic                                aborted,
+    output logic                                testing,
+    output logic     [        31:0]             sig_predict,
+    output logic     [        31:0]             sig_test,
     output logic                                fail_valid,
     output logic     [   ROW_W-1:0]             fail_row,
     output logic     [   COL_W-1:0]             fail_col,
@@ -34,36 +39,6 @@ module sw_bist_seq #(
 );
 
   import sw_pkg::*;
-
-  // --------------------------------------------------------------------------
-  // Modes, regions and microcode fields
-  // --------------------------------------------------------------------------
-
-  localparam logic [MODE_W-1:0] MODE_SPARE = 2'd0;
-  localparam logic [MODE_W-1:0] MODE_MAIN = 2'd1;
-  localparam logic [MODE_W-1:0] MODE_VERIFY = 2'd2;
-
-  localparam int unsigned REGION_W = 3;
-  localparam int unsigned REGIONS = 8;
-  localparam logic [REGION_W-1:0] REGION_MAIN = 3'd0;
-  localparam logic [REGION_W-1:0] REGION_ROW0 = 3'd1;
-  localparam logic [REGION_W-1:0] REGION_COL0 = 3'd3;
-  localparam logic [REGION_W-1:0] REGION_LAST = 3'd4;
-
-  localparam int unsigned ELEM_INDEX_W = $clog2(ELEMENTS);
-  localparam int unsigned OP_W = 3;
-  localparam int unsigned RIDX_W = ROW_W + 1;
-  localparam int unsigned CIDX_W = COL_W + 1;
-  localparam int unsigned BG_W = 2;
-
-  typedef struct packed {
-    logic [REGION_W-1:0]     region;
-    logic [BG_W-1:0]         bg;
-    logic [ELEM_INDEX_W-1:0] elem;
-    logic [RIDX_W-1:0]       row;
-    logic [CIDX_W-1:0]       col;
-    logic [OP_W-1:0]         op;
-  } position_t;
 
   typedef enum logic [1:0] {
     KIND_NORMAL  = 2'd0,
@@ -88,210 +63,98 @@ module sw_bist_seq #(
     ST_END     = 3'd5
   } state_e;
 
-  // Operation k as {inverse, write}, zero past the sixth
-  function automatic logic [1:0] op_code(logic [11:0] ops, logic [OP_W-1:0] index);
-    logic [15:0] padded;
-    padded = {4'd0, ops};
-    return padded[2*index+:2];
-  endfunction
-
   function automatic logic inverse_of(logic [11:0] ops, logic [OP_W-1:0] index);
     logic [15:0] padded;
     padded = {4'd0, ops};
     return padded[2*index+1];
   endfunction
 
-  // Background from bit 0 of the request's row and column fields
-  function automatic logic [DATA_W-1:0] background(logic [BG_W-1:0] bg, logic row0, logic col0);
-    case (bg)
-      2'd0: return '0;
-      2'd1: return {(DATA_W / 2) {2'b01}} ^ {DATA_W{row0 ^ col0}};
-      2'd2: return {DATA_W{row0}};
-      default: return {(DATA_W / 2) {2'b01}};
-    endcase
-  endfunction
-
   // --------------------------------------------------------------------------
-  // Run setup
+  // Run setup and position
   // --------------------------------------------------------------------------
 
-  state_e                            state;
-  logic   [  MODE_W-1:0]             run_mode;
-  logic   [     ROW_W:0]             run_rows;
-  logic   [     COL_W:0]             run_cols;
-  logic   [         3:0]             run_bgs;
-  logic   [REPEAT_W-1:0]             run_repeats;
-  logic   [ REGIONS-1:0][RIDX_W-1:0] row_last;
-  logic   [ REGIONS-1:0][CIDX_W-1:0] col_last;
-  logic   [REGION_W-1:0]             final_region;
-  logic   [    BG_W-1:0]             first_bg;
-  logic   [    BG_W-1:0]             first_bg_q;
+  state_e                   state;
+  logic      [  MODE_W-1:0] run_mode;
+  logic      [REPEAT_W-1:0] run_repeats;
+  logic                     transparent;
+  logic                     predict;
+  logic                     wind_up;
+  logic                     gap;
+  logic                     take_start;
 
-  always_comb begin
-    first_bg = 2'd0;
-    for (int b = 3; b >= 0; b--) begin
-      if (backgrounds[b]) first_bg = BG_W'(b);
-    end
-  end
+  position_t                pos;
+  position_t                next_pos;
+  logic                     next_end;
+  position_t                start_pos;
+  logic                     start_empty;
+  position_t                restart_pos;
+  logic                     restart_empty;
+  logic      [     ROW_W:0] run_rows;
+  logic      [     COL_W:0] run_cols;
+  logic      [    BG_W-1:0] start_d0_bg;
+  logic                     start_d0_inv;
+  logic      [    BG_W-1:0] d0_bg;
+  logic                     d0_inv;
+  logic                     op_write;
+  logic                     op_inverse;
+  logic                     op_first;
+  logic                     op_written;
+  logic                     op_written_inv;
+  logic                     gap_next;
+  logic                     elem_end;
+  logic                     elem_write;
+  logic                     elem_inv;
+  logic                     restore_needed;
+
+  assign take_start  = start && (state == ST_IDLE) && !stop;
+  assign transparent = (run_mode == MODE_TRANSPARENT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_mode     <= MODE_MAIN;
-      run_rows     <= '0;
-      run_cols     <= '0;
-      run_bgs      <= '0;
-      run_repeats  <= '0;
-      row_last     <= '0;
-      col_last     <= '0;
-      final_region <= REGION_MAIN;
-      first_bg_q   <= '0;
-    end else if (start && (state == ST_IDLE)) begin
+      run_mode    <= MODE_MAIN;
+      run_repeats <= '0;
+    end else if (take_start) begin
       run_mode    <= mode;
-      run_rows    <= rows;
-      run_cols    <= cols;
-      run_bgs     <= backgrounds;
       run_repeats <= repeats;
-      row_last[0] <= RIDX_W'(rows) - 1'b1;
-      col_last[0] <= CIDX_W'(cols) - 1'b1;
-      for (int s = 1; s <= 2; s++) begin
-        row_last[s] <= '0;
-        col_last[s] <= CIDX_W'(cols) + 1'b1;
-      end
-      for (int s = 3; s <= 4; s++) begin
-        row_last[s] <= RIDX_W'(rows) + 1'b1;
-        col_last[s] <= '0;
-      end
-      final_region <= (mode == MODE_SPARE) ? REGION_LAST : REGION_MAIN;
-      first_bg_q   <= first_bg;
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Position advance
-  // --------------------------------------------------------------------------
-
-  position_t              pos;
-  position_t              next_pos;
-  logic                   next_end;
-  position_t              start_pos;
-
-  logic      [  OP_W-1:0] cur_count;
-  logic                   cur_down;
-  logic                   cur_fast_col;
-  logic      [      11:0] cur_ops;
-  logic      [  OP_W-1:0] following_count;
-  logic                   following_down;
-  logic                   first_down;
-
-  logic                   last_op;
-  logic                   inner_wrap;
-  logic                   outer_wrap;
-  logic                   addr_wrap;
-  logic                   last_elem;
-  logic                   last_bg;
-  logic      [  BG_W-1:0] following_bg;
-  logic      [RIDX_W-1:0] pos_row_last;
-  logic      [CIDX_W-1:0] pos_col_last;
-  logic      [RIDX_W-1:0] region_row_last;
-  logic      [CIDX_W-1:0] region_col_last;
-
-  assign cur_count = program_word[pos.elem][OP_W-1:0];
-  assign cur_down = program_word[pos.elem][4];
-  assign cur_fast_col = program_word[pos.elem][5];
-  assign cur_ops = program_word[pos.elem][ELEM_W-1:8];
-  assign following_count = program_word[pos.elem+1'b1][OP_W-1:0];
-  assign following_down = program_word[pos.elem+1'b1][4];
-  assign first_down = program_word[0][4];
-
-  assign pos_row_last = row_last[pos.region];
-  assign pos_col_last = col_last[pos.region];
-
-  assign last_op = (pos.op == cur_count - 1'b1);
-  assign last_elem = (pos.elem == ELEM_INDEX_W'(ELEMENTS - 1)) || (following_count == '0);
-
-  always_comb begin
-    following_bg = pos.bg;
-    last_bg      = 1'b1;
-    for (int b = 3; b >= 0; b--) begin
-      if (run_bgs[b] && (BG_W'(b) > pos.bg)) begin
-        following_bg = BG_W'(b);
-        last_bg      = 1'b0;
-      end
-    end
-  end
-
-  // Address step in the element's order and direction
-  always_comb begin
-    logic [RIDX_W-1:0] step_row;
-    logic [CIDX_W-1:0] step_col;
-    step_row   = pos.row;
-    step_col   = pos.col;
-    inner_wrap = 1'b0;
-    outer_wrap = 1'b0;
-    if (!cur_fast_col) begin
-      inner_wrap = cur_down ? (pos.row == '0) : (pos.row == pos_row_last);
-      outer_wrap = cur_down ? (pos.col == '0) : (pos.col == pos_col_last);
-      if (!inner_wrap) step_row = cur_down ? pos.row - 1'b1 : pos.row + 1'b1;
-      else begin
-        step_row = cur_down ? pos_row_last : '0;
-        step_col = cur_down ? pos.col - 1'b1 : pos.col + 1'b1;
-      end
-    end else begin
-      inner_wrap = cur_down ? (pos.col == '0) : (pos.col == pos_col_last);
-      outer_wrap = cur_down ? (pos.row == '0) : (pos.row == pos_row_last);
-      if (!inner_wrap) step_col = cur_down ? pos.col - 1'b1 : pos.col + 1'b1;
-      else begin
-        step_col = cur_down ? pos_col_last : '0;
-        step_row = cur_down ? pos.row - 1'b1 : pos.row + 1'b1;
-      end
-    end
-    addr_wrap = inner_wrap && outer_wrap;
-
-    next_pos = pos;
-    next_end = 1'b0;
-    region_row_last = row_last[pos.region+1'b1];
-    region_col_last = col_last[pos.region+1'b1];
-    if (!last_op) begin
-      next_pos.op = pos.op + 1'b1;
-    end else if (!addr_wrap) begin
-      next_pos.op  = '0;
-      next_pos.row = step_row;
-      next_pos.col = step_col;
-    end else if (!last_elem) begin
-      next_pos.op   = '0;
-      next_pos.elem = pos.elem + 1'b1;
-      next_pos.row  = following_down ? pos_row_last : '0;
-      next_pos.col  = following_down ? pos_col_last : '0;
-    end else if (!last_bg) begin
-      next_pos.op   = '0;
-      next_pos.elem = '0;
-      next_pos.bg   = following_bg;
-      next_pos.row  = first_down ? pos_row_last : '0;
-      next_pos.col  = first_down ? pos_col_last : '0;
-    end else if (pos.region != final_region) begin
-      next_pos.op     = '0;
-      next_pos.elem   = '0;
-      next_pos.bg     = first_bg_q;
-      next_pos.region = pos.region + 1'b1;
-      next_pos.row    = first_down ? region_row_last : '0;
-      next_pos.col    = first_down ? region_col_last : '0;
-    end else begin
-      next_end = 1'b1;
-    end
-  end
-
-  // Start of a run, computed from the inputs in the start cycle
-  always_comb begin
-    logic [REGION_W-1:0] region;
-    region           = (mode == MODE_SPARE) ? REGION_ROW0 : REGION_MAIN;
-    start_pos        = '0;
-    start_pos.region = region;
-    start_pos.bg     = first_bg;
-    if (first_down) begin
-      start_pos.row = (mode == MODE_SPARE) ? '0 : RIDX_W'(rows) - 1'b1;
-      start_pos.col = (mode == MODE_SPARE) ? CIDX_W'(cols) + 1'b1 : CIDX_W'(cols) - 1'b1;
-    end
-  end
+  sw_bist_walk u_walk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (take_start),
+      .mode          (mode),
+      .rows          (rows),
+      .cols          (cols),
+      .program_word  (program_word),
+      .backgrounds   (backgrounds),
+      .transparent   (transparent),
+      .predict       (predict),
+      .pos           (pos),
+      .restore_needed(restore_needed),
+      .wind_up       (wind_up || abort_run),
+      .start_pos     (start_pos),
+      .start_empty   (start_empty),
+      .restart_pos   (restart_pos),
+      .restart_empty (restart_empty),
+      .next_pos      (next_pos),
+      .next_end      (next_end),
+      .run_rows      (run_rows),
+      .run_cols      (run_cols),
+      .start_d0_bg   (start_d0_bg),
+      .start_d0_inv  (start_d0_inv),
+      .d0_bg         (d0_bg),
+      .d0_inv        (d0_inv),
+      .op_write      (op_write),
+      .op_inverse    (op_inverse),
+      .op_first      (op_first),
+      .op_written    (op_written),
+      .op_written_inv(op_written_inv),
+      .gap_next      (gap_next),
+      .elem_end      (elem_end),
+      .elem_write    (elem_write),
+      .elem_inv      (elem_inv)
+  );
 
   // --------------------------------------------------------------------------
   // Request mapping
@@ -369,23 +232,20 @@ module sw_bist_seq #(
   logic      [REPEAT_W-1:0] rep_f;
   position_t                pos_f;
   logic                     detect;
+  logic                     halt;
   logic                     issue_normal;
-  logic                     op_write;
-  logic                     op_inverse;
+  logic                     issue_confirm;
   logic      [  DATA_W-1:0] pattern;
+  logic      [  DATA_W-1:0] transparent_wdata;
   mem_req_t                 normal_req;
   mem_req_t                 conf_req;
-
-  logic      [         1:0] cur_code;
-
-  assign cur_code   = op_code(cur_ops, pos.op);
-  assign op_write   = cur_code[0];
-  assign op_inverse = cur_code[1];
 
   always_comb begin
     normal_req = map_request(pos.region, pos.row, pos.col, op_write, run_rows, run_cols);
     pattern = background(pos.bg, normal_req.row[0], normal_req.col[0]);
-    normal_req.wdata = op_write ? (pattern ^ {DATA_W{op_inverse}}) : '0;
+    if (!op_write) normal_req.wdata = '0;
+    else if (transparent) normal_req.wdata = transparent_wdata;
+    else normal_req.wdata = pattern ^ {DATA_W{op_inverse}};
   end
 
   always_comb begin
@@ -404,7 +264,11 @@ module sw_bist_seq #(
       fail_pos.bg, conf_req.row[0], conf_req.col[0]
   ) ^ {DATA_W{conf_inverse}};
 
-  assign issue_normal = (state == ST_RUN) && !detect;
+  // stop and an abort_run that ends at once keep the next cycle free of requests.
+  // A transparent test phase lets the current element finish instead.
+  assign halt = stop || (abort_run && (!transparent || predict));
+  assign issue_normal = (state == ST_RUN) && !detect && !gap && !halt;
+  assign issue_confirm = (state == ST_CONFIRM) && !halt;
   assign detect = fail_f && (kind_f == KIND_NORMAL) && (run_mode == MODE_MAIN) &&
       ((state == ST_RUN) || (state == ST_TAIL));
 
@@ -417,11 +281,11 @@ module sw_bist_seq #(
       tag_q <= '0;
       if (issue_normal) begin
         req            <= normal_req;
-        tag_q.check    <= !op_write;
+        tag_q.check    <= !op_write && !transparent;
         tag_q.kind     <= KIND_NORMAL;
         tag_q.expected <= normal_expected;
         tag_q.pos      <= pos;
-      end else if (state == ST_CONFIRM) begin
+      end else if (issue_confirm) begin
         req            <= conf_req;
         tag_q.check    <= !conf_write;
         tag_q.kind     <= KIND_CONFIRM;
@@ -431,6 +295,45 @@ module sw_bist_seq #(
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Transparent data path
+  // --------------------------------------------------------------------------
+
+  logic run_start;
+  logic test_start;
+
+  assign run_start  = (take_start && (mode == MODE_TRANSPARENT)) || clear;
+  assign test_start = issue_normal && transparent && predict && next_end;
+
+  sw_bist_transparent u_transparent (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .run_start        (run_start),
+      .start_bg         (start_d0_bg),
+      .start_inv        (start_d0_inv),
+      .test_start       (test_start),
+      .d0_bg            (d0_bg),
+      .d0_inv           (d0_inv),
+      .elem_bg          (pos.bg),
+      .elem_write       (elem_write),
+      .elem_inv         (elem_inv),
+      .elem_end         (issue_normal && transparent && elem_end),
+      .restore_needed   (restore_needed),
+      .issue            (issue_normal && transparent),
+      .issue_write      (op_write),
+      .issue_predict    (predict),
+      .issue_first      (op_first),
+      .issue_written    (op_written),
+      .issue_written_inv(op_written_inv),
+      .issue_inv        (op_inverse),
+      .issue_row0       (normal_req.row[0]),
+      .issue_col0       (normal_req.col[0]),
+      .wdata            (transparent_wdata),
+      .rdata            (rdata),
+      .sig_predict      (sig_predict),
+      .sig_test         (sig_test)
+  );
 
   // --------------------------------------------------------------------------
   // Compare
@@ -463,6 +366,10 @@ module sw_bist_seq #(
     if (!rst_n) begin
       state      <= ST_IDLE;
       pos        <= '0;
+      predict    <= 1'b0;
+      wind_up    <= 1'b0;
+      gap        <= 1'b0;
+      aborted    <= 1'b0;
       fail_pos   <= '0;
       fail_count <= '0;
       fail_ops   <= '0;
@@ -471,17 +378,38 @@ module sw_bist_seq #(
       rep_failed <= '0;
       wait_count <= '0;
       resume_end <= 1'b0;
+    end else if (stop && (state != ST_IDLE)) begin
+      state   <= ST_IDLE;
+      predict <= 1'b0;
+      wind_up <= 1'b0;
+      gap     <= 1'b0;
     end else begin
+      // After the last transparent request an abort leaves the result alone
+      if (abort_run && ((state == ST_RUN) || (!transparent && (state != ST_IDLE) &&
+                                              (state != ST_END)))) begin
+        aborted <= 1'b1;
+        wind_up <= !predict;
+      end
+
       case (state)
         ST_IDLE: begin
-          if (start) begin
-            state <= ST_RUN;
-            pos   <= start_pos;
+          if (take_start) begin
+            pos     <= start_pos;
+            predict <= (mode == MODE_TRANSPARENT);
+            wind_up <= 1'b0;
+            gap     <= 1'b0;
+            aborted <= abort_run;
+            if (abort_run) state <= ST_END;
+            else if (start_empty) state <= ST_TAIL;
+            else state <= ST_RUN;
+            wait_count <= '0;
           end
         end
 
         ST_RUN, ST_TAIL: begin
-          if (detect) begin
+          if (halt) begin
+            state <= ST_END;
+          end else if (detect) begin
             state      <= ST_CONFIRM;
             fail_pos   <= pos_f;
             fail_count <= program_word[pos_f.elem][OP_W-1:0];
@@ -491,36 +419,56 @@ module sw_bist_seq #(
             conf_op    <= '0;
             rep_failed <= '0;
           end else if (state == ST_RUN) begin
-            pos <= next_pos;
-            if (next_end) begin
-              state      <= ST_TAIL;
-              wait_count <= '0;
+            if (gap) begin
+              gap <= 1'b0;
+            end else if (test_start) begin
+              // The test phase follows the last prediction read at once
+              pos     <= restart_pos;
+              predict <= 1'b0;
+              if (restart_empty) begin
+                state      <= ST_TAIL;
+                wait_count <= '0;
+              end
+            end else begin
+              pos <= next_pos;
+              gap <= gap_next;
+              if (next_end) begin
+                state      <= ST_TAIL;
+                wait_count <= '0;
+              end
             end
           end else begin
+            // The last signature step is one cycle behind the last request
             wait_count <= wait_count + 1'b1;
-            if (wait_count == 2'd2) state <= ST_END;
+            if (transparent || (wait_count == 2'd2)) state <= ST_END;
           end
         end
 
         ST_CONFIRM: begin
-          if (conf_op == OP_W'(3'd0) && conf_rep == '0) begin
-            pos        <= next_pos;
-            resume_end <= next_end;
-          end
-          if (conf_last) begin
-            state      <= ST_DRAIN;
-            wait_count <= '0;
-          end else if (conf_op == fail_count) begin
-            conf_op  <= '0;
-            conf_rep <= conf_rep + 1'b1;
+          if (halt) begin
+            state <= ST_END;
           end else begin
-            conf_op <= conf_op + 1'b1;
+            if (conf_op == OP_W'(3'd0) && conf_rep == '0) begin
+              pos        <= next_pos;
+              resume_end <= next_end;
+            end
+            if (conf_last) begin
+              state      <= ST_DRAIN;
+              wait_count <= '0;
+            end else if (conf_op == fail_count) begin
+              conf_op  <= '0;
+              conf_rep <= conf_rep + 1'b1;
+            end else begin
+              conf_op <= conf_op + 1'b1;
+            end
           end
         end
 
         ST_DRAIN: begin
           wait_count <= wait_count + 1'b1;
-          if (wait_count == 2'd2) begin
+          if (halt) begin
+            state <= ST_END;
+          end else if (wait_count == 2'd2) begin
             if (resume_end) begin
               state      <= ST_TAIL;
               wait_count <= '0;
@@ -562,14 +510,14 @@ module sw_bist_seq #(
       spare_fail        <= '0;
       any_fail          <= 1'b0;
     end else begin
-      done       <= (state == ST_END);
-      fail_valid <= (state == ST_DRAIN) && (wait_count == 2'd2);
+      done       <= (state == ST_END) && !stop;
+      fail_valid <= (state == ST_DRAIN) && (wait_count == 2'd2) && !halt;
       if ((state == ST_DRAIN) && (wait_count == 2'd2)) begin
         fail_row          <= fail_pos.row[ROW_W-1:0];
         fail_col          <= fail_pos.col[COL_W-1:0];
         fail_intermittent <= !solid;
       end
-      if (start && (state == ST_IDLE)) begin
+      if (take_start) begin
         spare_fail <= '0;
         any_fail   <= 1'b0;
       end else if (fail_f && (kind_f == KIND_NORMAL)) begin
@@ -579,7 +527,8 @@ module sw_bist_seq #(
     end
   end
 
-  assign busy = (state != ST_IDLE);
+  assign busy    = (state != ST_IDLE);
+  assign testing = busy && transparent && !predict;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -589,7 +538,29 @@ module sw_bist_seq #(
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state == ST_IDLE);
   a_one_op_per_cycle_in_run :
-  assert property (@(posedge clk) disable iff (!rst_n) (state == ST_RUN) && !detect |=> req.en);
+  assert property (@(posedge clk) disable iff (!rst_n) issue_normal |=> req.en);
+  a_hole_behind_read :
+  assert property (@(posedge clk) disable iff (!rst_n) transparent && (state == ST_RUN) && $past(
+      req.en
+  ) && !req.en |-> $past(
+      !req.we
+  ));
+  a_hole_before_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      transparent && (state == ST_RUN) && !halt && $past(
+      req.en
+  ) && !req.en |=> req.en && req.we);
+  a_gap_behind_first_read :
+  assert property (@(posedge clk) disable iff (!rst_n) gap && (state == ST_RUN) |-> $past(
+      issue_normal && op_first
+  ) && op_write && (pos.op == 3'd1));
+  a_no_request_after_halt :
+  assert property (@(posedge clk) disable iff (!rst_n) halt |=> !req.en);
+  a_no_write_in_prediction :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_normal && transparent && predict |-> !op_write);
+  a_transparent_never_compares :
+  assert property (@(posedge clk) disable iff (!rst_n) transparent |-> !fail_f && !fail_valid);
   a_fail_only_in_main :
   assert property (@(posedge clk) disable iff (!rst_n) fail_valid |-> run_mode == MODE_MAIN);
   a_row_in_range :
@@ -598,6 +569,8 @@ module sw_bist_seq #(
       ({1'b0, req.col} < run_cols));
   a_no_confirm_outside_main :
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_CONFIRM |-> run_mode == MODE_MAIN);
+  a_done_not_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) stop && busy |=> !done);
 `endif
 
 endmodule

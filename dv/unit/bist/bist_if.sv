@@ -33,4 +33,18 @@ interface bist_if #(
   sw_repair_t      [        MEMS-1:0] programmed;
   longint unsigned                    cycle;
 
+  // Functional owner of each memory and what the testbench saw of its hold
+  logic                               fuse_loading;
+  logic                               transparent_busy;
+  int                                 owner_mode        [MEMS];
+  int                                 owner_delay;
+  int                                 owner_drop_after;
+  int                                 intact_count      [MEMS];
+  int                                 hold_count        [MEMS];
+  longint                             first_request     [MEMS];
+  longint                             last_request      [MEMS];
+  int                                 request_count     [MEMS];
+  int                                 write_count       [MEMS];
+  int                                 hole_count        [MEMS];
+
 endinterface

@@ -24,6 +24,8 @@ module tb_bist;
 
   sw_mem_req_t [MEMS-1:0]                   mem_req;
   sw_mem_rsp_t [MEMS-1:0]                   mem_rsp;
+  sw_mem_rsp_t [MEMS-1:0]                   model_rsp;
+  logic        [MEMS-1:0]                   hold_ack;
   sw_repair_t  [MEMS-1:0]                   repair;
   logic                                     chain_busy;
   logic        [     1:0]                   group_valid;
@@ -54,6 +56,8 @@ module tb_bist;
       .mem_rsp   (mem_rsp),
       .repair    (repair),
       .chain_busy(chain_busy),
+      .fuse_loading(vif.fuse_loading),
+      .transparent_busy(vif.transparent_busy),
       .rec_valid (group_valid),
       .rec_ready (group_ready),
       .rec_mem   (group_mem),
@@ -110,9 +114,71 @@ module tb_bist;
     ) u_mem (
         .clk   (clk),
         .req   (mem_req[m]),
-        .rsp   (mem_rsp[m]),
+        .rsp   (model_rsp[m]),
         .repair(repair[m])
     );
+    assign mem_rsp[m] = '{hold_ack: hold_ack[m], rdata: model_rsp[m].rdata};
+  end
+
+  // --------------------------------------------------------------------------
+  // Functional owners
+  // --------------------------------------------------------------------------
+
+  // An owner answers hold after owner_delay cycles. It can also never raise
+  // hold_ack, never drop it, or drop it owner_drop_after cycles after its rise.
+  for (genvar m = 0; m < MEMS; m++) begin : g_owner
+    int     wait_count;
+    logic   hold_seen;
+    longint raised_at;
+
+    always @(posedge clk) begin
+      hold_seen <= mem_req[m].hold;
+      if (!vif.rst_n) begin
+        hold_ack[m] <= (vif.owner_mode[m] == OWNER_STUCK);
+        wait_count  <= 0;
+      end else begin
+        case (vif.owner_mode[m])
+          OWNER_SILENT: hold_ack[m] <= 1'b0;
+          OWNER_STUCK:  hold_ack[m] <= 1'b1;
+          default: begin
+            if (mem_req[m].hold != hold_ack[m]) begin
+              if (wait_count >= vif.owner_delay) begin
+                hold_ack[m] <= mem_req[m].hold;
+                wait_count  <= 0;
+                raised_at   <= vif.cycle;
+              end else begin
+                wait_count <= wait_count + 1;
+              end
+            end else if ((vif.owner_mode[m] == OWNER_DROP) && hold_ack[m] &&
+                         (vif.cycle - raised_at >= 64'(vif.owner_drop_after))) begin
+              hold_ack[m] <= 1'b0;
+            end
+          end
+        endcase
+      end
+    end
+
+    // Requests, writes and single idle cycles inside a hold
+    always @(posedge clk) begin
+      if (vif.rst_n) begin
+        if (mem_req[m].intact) vif.intact_count[m]++;
+        if (mem_req[m].hold && !hold_seen) vif.hold_count[m]++;
+        if (mem_req[m].en) begin
+          if (vif.request_count[m] == 0) vif.first_request[m] = longint'(vif.cycle);
+          if (mem_req[m].hold && (vif.request_count[m] != 0) &&
+              (longint'(vif.cycle) - vif.last_request[m] > 1)) begin
+            vif.hole_count[m] += int'(longint'(vif.cycle) - vif.last_request[m] - 1);
+          end
+          vif.last_request[m] = longint'(vif.cycle);
+          vif.request_count[m]++;
+          if (mem_req[m].we) vif.write_count[m]++;
+        end
+      end
+    end
+
+    a_no_access_without_hold_ack :
+    assert property (@(posedge clk) disable iff (!vif.rst_n)
+        mem_req[m].hold && mem_req[m].en |-> $past(hold_ack[m]));
   end
 
   // --------------------------------------------------------------------------
@@ -220,6 +286,17 @@ module tb_bist;
     vif.fuse_addr     = '0;
     vif.collect_start = 1'b0;
     vif.col_ready     = 1'b0;
+    vif.fuse_loading  = 1'b0;
+    vif.owner_delay   = 0;
+    vif.owner_drop_after = 0;
+    for (int m = 0; m < MEMS; m++) begin
+      vif.owner_mode[m]    = OWNER_PROMPT;
+      vif.intact_count[m]  = 0;
+      vif.hold_count[m]    = 0;
+      vif.request_count[m] = 0;
+      vif.write_count[m]   = 0;
+      vif.hole_count[m]    = 0;
+    end
     env               = new(vif);
     #1 vif.rst_n = 1'b0;
     env.run();

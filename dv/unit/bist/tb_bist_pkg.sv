@@ -26,6 +26,10 @@ package tb_bist_pkg;
   localparam logic [19:0] R_FAILS = BASE + 20'h018;
   localparam logic [19:0] R_INTERMITTENTS = BASE + 20'h01C;
   localparam logic [19:0] R_SUMMARY = BASE + 20'h020;
+  localparam logic [19:0] R_HOLD_LIMIT = BASE + 20'h024;
+  localparam logic [19:0] R_SIG_PREDICT = BASE + 20'h028;
+  localparam logic [19:0] R_SIG_TEST = BASE + 20'h02C;
+  localparam logic [19:0] R_TSUMMARY = BASE + 20'h030;
   localparam logic [19:0] R_PROGRAM = BASE + 20'h040;
   localparam logic [19:0] R_RESULT = BASE + 20'h100;
   localparam logic [19:0] R_REPAIR = BASE + 20'h200;
@@ -39,6 +43,19 @@ package tb_bist_pkg;
   localparam int CODE_REPAIRED = 2;
   localparam int CODE_UNREPAIRABLE = 3;
   localparam int CODE_VERIFY_FAIL = 4;
+  localparam int CODE_PASS = 5;
+  localparam int CODE_FAIL = 6;
+  localparam int CODE_HOLD_TIMEOUT = 7;
+  localparam int CODE_HOLD_LOST = 8;
+  localparam int CODE_ABORTED = 9;
+
+  localparam int OWNER_PROMPT = 0;
+  localparam int OWNER_SILENT = 1;
+  localparam int OWNER_STUCK = 2;
+  localparam int OWNER_DROP = 3;
+
+  localparam int PHASE_PREDICT = 13;
+  localparam int PHASE_TEST = 14;
 
   // March C- as the specification writes it
   localparam logic [19:0] MARCH_C_MINUS[6] = '{
@@ -377,6 +394,147 @@ package tb_bist_pkg;
     end
     return 0;
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Transparent run of one memory
+  // --------------------------------------------------------------------------
+
+  // Every fault-free read of either phase folds to K(a) = c(a) ^ D0(a), so
+  // both signatures are the MISR over K in the order of the reads.
+  class transparent_model;
+    int          rows;
+    int          cols;
+    logic [19:0] program_word[ELEMENTS];
+    bit   [ 3:0] backgrounds;
+
+    int          predict_reads;
+    int          test_cycles;
+    int          test_writes;
+    int          gaps;
+    bit          restore;
+    logic [31:0] signature;
+
+    function logic [15:0] background(int bg, int row, int col);
+      case (bg)
+        0: return 16'h0000;
+        1: return (((row ^ col) & 1) != 0) ? 16'hAAAA : 16'h5555;
+        2: return ((row & 1) != 0) ? 16'hFFFF : 16'h0000;
+        default: return 16'h5555;
+      endcase
+    endfunction
+
+    function logic [31:0] misr_step(logic [31:0] value, logic [15:0] data);
+      return {value[30:0], 1'b0} ^ (value[31] ? 32'h0040_0007 : 32'h0) ^ {16'h0, data};
+    endfunction
+
+    // Address k of an element in its order
+    function void address(int e, bit restore_elem, int k, output int row, output int col);
+      bit down;
+      bit fast_col;
+      down     = !restore_elem && program_word[e][4];
+      fast_col = !restore_elem && program_word[e][5];
+      if (down) k = rows * cols - 1 - k;
+      if (fast_col) begin
+        row = k / cols;
+        col = k % cols;
+      end else begin
+        row = k % rows;
+        col = k / rows;
+      end
+    endfunction
+
+    // contents(row, col) gives c(a) through the memory's current repair
+    function void run(logic [15:0] contents[int]);
+      int   first_bg;
+      bit   d0_inv;
+      bit   write_only;
+      int   state_bg;
+      bit   state_inv;
+      int   count0;
+      int   elements;
+      int   bgs[$];
+      predict_reads = 0;
+      test_cycles   = 0;
+      test_writes   = 0;
+      gaps          = 0;
+      signature     = '0;
+      elements      = 0;
+      while (elements < ELEMENTS && program_word[elements][2:0] != 0) elements++;
+      for (int b = 0; b < 4; b++) if (backgrounds[b]) bgs.push_back(b);
+      first_bg   = bgs[0];
+      count0     = int'(program_word[0][2:0]);
+      write_only = 1;
+      for (int k = 0; k < count0; k++) if (!program_word[0][8+2*k]) write_only = 0;
+      d0_inv    = write_only ? program_word[0][9+2*(count0-1)] : program_word[0][9];
+      state_bg  = first_bg;
+      state_inv = d0_inv;
+      foreach (bgs[i]) begin
+        for (int e = 0; e < elements; e++) begin
+          int  ops;
+          bit  added;
+          bit  slot_write[7];
+          bit  slot_inv  [7];
+          int  slots;
+          int  reads;
+          bit  any_write;
+          bit  last_inv;
+          if (i == 0 && e == 0 && write_only) continue;
+          ops   = int'(program_word[e][2:0]);
+          added = program_word[e][8];
+          slots = ops + int'(added);
+          for (int k = 0; k < slots; k++) begin
+            int op;
+            op = added ? k - 1 : k;
+            slot_write[k] = (op >= 0) && program_word[e][8+2*op];
+            slot_inv[k]   = (op >= 0) && program_word[e][9+2*op];
+          end
+          reads     = 0;
+          any_write = 0;
+          for (int k = 0; k < slots; k++) begin
+            if (!slot_write[k]) reads++;
+            else begin
+              any_write = 1;
+              last_inv  = slot_inv[k];
+              test_writes += rows * cols;
+            end
+          end
+          predict_reads += rows * cols * reads;
+          test_cycles += rows * cols * (slots + ((slots > 1 && slot_write[1]) ? 1 : 0));
+          if (slots > 1 && slot_write[1]) gaps += rows * cols;
+          for (int k = 0; k < rows * cols; k++) begin
+            int row;
+            int col;
+            address(e, 0, k, row, col);
+            for (int r = 0; r < reads; r++) begin
+              signature = misr_step(
+                  signature,
+                  contents[row*16+col] ^ background(first_bg, row, col) ^ {16{d0_inv}}
+              );
+            end
+          end
+          if (any_write) begin
+            state_bg  = bgs[i];
+            state_inv = last_inv;
+          end
+        end
+      end
+      restore = (state_bg != first_bg) || (state_inv != d0_inv);
+      if (restore) begin
+        predict_reads += rows * cols;
+        test_cycles += 3 * rows * cols;
+        test_writes += rows * cols;
+        gaps += rows * cols;
+        for (int k = 0; k < rows * cols; k++) begin
+          int row;
+          int col;
+          address(0, 1, k, row, col);
+          signature = misr_step(
+              signature, contents[row*16+col] ^ background(first_bg, row, col) ^ {16{d0_inv}}
+          );
+        end
+      end
+    endfunction
+  endclass
 
   // --------------------------------------------------------------------------
   // Environment
@@ -971,8 +1129,13 @@ package tb_bist_pkg;
       write(R_STATUS, 32'h1, 1);
       write(R_RESULT, 32'h1, 1);
       write(R_REPAIR, 32'h1, 1);
-      read(BASE + 20'h030, value, 1);
-      write(BASE + 20'h030, 32'h1, 1);
+      read(BASE + 20'h034, value, 1);
+      write(BASE + 20'h034, 32'h1, 1);
+      read(R_TSUMMARY, value);
+      check(value == 0, $sformatf("TSUMMARY reset 0x%08h", value));
+      write(R_TSUMMARY, 32'h1, 1);
+      read(R_HOLD_LIMIT, value);
+      check(value == 32'd1024, $sformatf("HOLD_LIMIT reset 0x%08h", value));
       read(R_RESULT + 20'(4 * MEMS), value, 1);
       read(BASE + 20'h002, value, 1);
       read(R_REPAIR_WRITE, value);
@@ -1088,6 +1251,323 @@ package tb_bist_pkg;
     endtask
 
     // ------------------------------------------------------------------------
+    // Transparent mode
+    // ------------------------------------------------------------------------
+
+    // Main-array words as the memory's current repair maps them
+    function void logical_contents(int m, output logic [15:0] contents[int]);
+      mem_state st;
+      int       row_addr[2];
+      int       col_addr[2];
+      st = mem_db::get(m, geom_rows(m), geom_cols(m));
+      for (int s = 0; s < 2; s++) begin
+        row_addr[s] = int'(vif.repair[m].row_addr[s]);
+        col_addr[s] = int'(vif.repair[m].col_addr[s]);
+      end
+      contents.delete();
+      for (int row = 0; row < geom_rows(m); row++) begin
+        for (int col = 0; col < geom_cols(m); col++) begin
+          contents[row*16+col] = st.word(st.resolve(
+              0, row, col, vif.repair[m].row_en, row_addr, vif.repair[m].col_en, col_addr
+          ));
+        end
+      end
+    endfunction
+
+    function void clear_counters();
+      for (int m = 0; m < MEMS; m++) begin
+        vif.intact_count[m]  = 0;
+        vif.hold_count[m]    = 0;
+        vif.request_count[m] = 0;
+        vif.write_count[m]   = 0;
+        vif.hole_count[m]    = 0;
+      end
+    endfunction
+
+    task automatic start_transparent(bit expect_err = 0);
+      clear_counters();
+      write(R_IRQ_STATUS, 32'h1);
+      write(R_CTRL, 32'h5 | (32'(repeats) << 4) | (32'(backgrounds) << 8), expect_err);
+    endtask
+
+    task automatic write_abort();
+      write(R_CTRL, 32'h2);
+    endtask
+
+    // expected[m]: the code of memory m, or -1 where the contents may change
+    task automatic transparent_run(int expected[int], int abort_at = -1, string what = "");
+      logic             [15:0] start_words     [int][int];
+      transparent_model        model           [int];
+      bit                      ok;
+      logic             [31:0] value;
+      int                      last;
+      int                      counts          [5];
+      bit                      any_bad;
+      for (int m = 0; m < MEMS; m++) begin
+        logic [15:0] contents[int];
+        if (!select[m]) continue;
+        logical_contents(m, contents);
+        start_words[m] = contents;
+        model[m] = new();
+        model[m].rows = geom_rows(m);
+        model[m].cols = geom_cols(m);
+        model[m].program_word = program_word;
+        model[m].backgrounds = backgrounds;
+        model[m].run(contents);
+        last = m;
+      end
+      start_transparent();
+      if (abort_at >= 0) begin
+        clock(abort_at);
+        write_abort();
+      end
+      wait_done(ok);
+      if (!ok) return;
+      foreach (counts[i]) counts[i] = 0;
+      any_bad = 0;
+      for (int m = 0; m < MEMS; m++) begin
+        int code;
+        read(R_RESULT + 20'(4 * m), value);
+        code = select[m] && expected.exists(m) ? expected[m] : CODE_NONE;
+        if (code < 0) begin
+          check(value == CODE_FAIL || value == CODE_HOLD_LOST, $sformatf(
+                "%s memory %0d: RESULT 0x%08h, expected FAIL", what, m, value));
+          code = int'(value);
+        end else begin
+          check(value == 32'(code), $sformatf(
+                "%s memory %0d: RESULT 0x%08h, expected %0d", what, m, value, code));
+        end
+        if (code >= CODE_PASS) counts[code-CODE_PASS]++;
+        if (code == CODE_FAIL || code == CODE_HOLD_LOST) any_bad = 1;
+        check(vif.intact_count[m] == ((code == CODE_PASS || ((code == CODE_ABORTED ||
+            code == CODE_HOLD_TIMEOUT) && vif.hold_count[m] != 0)) ? 1 : 0), $sformatf(
+              "%s memory %0d: intact seen %0d times, code %0d", what, m, vif.intact_count[m], code));
+        check(vif.hold_count[m] <= 1, $sformatf(
+              "%s memory %0d: hold rose %0d times", what, m, vif.hold_count[m]));
+        if (!select[m] || code == CODE_NONE || code == CODE_HOLD_TIMEOUT) begin
+          check(vif.request_count[m] == 0, $sformatf(
+                "%s memory %0d: %0d requests", what, m, vif.request_count[m]));
+        end
+        if (select[m] && (code == CODE_PASS || code == CODE_ABORTED ||
+                          code == CODE_HOLD_TIMEOUT || code == CODE_NONE)) begin
+          logic [15:0] end_words[int];
+          logical_contents(m, end_words);
+          check(end_words == start_words[m], $sformatf("%s memory %0d: contents changed", what, m));
+        end
+        if (select[m] && code == CODE_PASS) begin
+          longint span;
+          span = vif.last_request[m] - vif.first_request[m] + 1;
+          check(span == longint'(model[m].predict_reads + model[m].test_cycles), $sformatf(
+                "%s memory %0d: %0d cycles from first to last request, expected %0d + %0d",
+                what, m, span, model[m].predict_reads, model[m].test_cycles));
+          check(vif.write_count[m] == model[m].test_writes, $sformatf(
+                "%s memory %0d: %0d writes, expected %0d", what, m, vif.write_count[m],
+                model[m].test_writes));
+          check(vif.hole_count[m] == model[m].gaps, $sformatf(
+                "%s memory %0d: %0d idle cycles, expected %0d", what, m, vif.hole_count[m],
+                model[m].gaps));
+        end
+      end
+      if (select != 0 && expected.exists(last) && expected[last] == CODE_PASS) begin
+        read(R_SIG_PREDICT, value);
+        check(value == model[last].signature, $sformatf(
+              "%s SIG_PREDICT 0x%08h, expected 0x%08h", what, value, model[last].signature));
+        read(R_SIG_TEST, value);
+        check(value == model[last].signature, $sformatf(
+              "%s SIG_TEST 0x%08h, expected 0x%08h", what, value, model[last].signature));
+      end
+      if (select != 0 && expected.exists(last) && expected[last] == CODE_HOLD_TIMEOUT) begin
+        logic [31:0] other;
+        read(R_SIG_PREDICT, value);
+        read(R_SIG_TEST, other);
+        check(value == 0 && other == 0, $sformatf(
+              "%s signatures 0x%08h 0x%08h after a timeout", what, value, other));
+      end
+      read(R_TSUMMARY, value);
+      check(value == {2'b00, 6'(counts[4]), 6'(counts[3]), 6'(counts[2]), 6'(counts[1]),
+                      6'(counts[0])}, $sformatf("%s TSUMMARY 0x%08h", what, value));
+      read(R_STATUS, value);
+      check(value[1:0] == 2'b10 && value[3] && (value[2] == any_bad) &&
+            (value[4] == (abort_at >= 0)), $sformatf("%s STATUS 0x%08h", what, value));
+      read(R_SUMMARY, value);
+      check(value == 0, $sformatf("%s SUMMARY 0x%08h", what, value));
+      runs++;
+    endtask
+
+    function void pick_memories(int count);
+      select = '0;
+      for (int k = 0; k < count; k++) select[$urandom_range(0, MEMS-1)] = 1'b1;
+      for (int m = 0; m < MEMS; m++) begin
+        vif.owner_mode[m] = OWNER_PROMPT;
+        if (select[m]) mem_db::get(m, geom_rows(m), geom_cols(m)).clear_faults();
+      end
+    endfunction
+
+    function int highest_selected();
+      for (int m = MEMS - 1; m >= 0; m--) if (select[m]) return m;
+      return -1;
+    endfunction
+
+    function int lowest_selected();
+      for (int m = 0; m < MEMS; m++) if (select[m]) return m;
+      return -1;
+    endfunction
+
+    task automatic transparent_checks();
+      int expected[int];
+      int first;
+
+      // Fault-free runs keep every word
+      for (int k = 0; k < 4; k++) begin
+        pick_memories($urandom_range(1, 3));
+        if (k == 0) default_program();
+        else random_program();
+        backgrounds = (k == 3) ? 4'b1111 : 4'($urandom_range(1, 15));
+        vif.owner_delay = $urandom_range(0, 6);
+        load_setup();
+        expected.delete();
+        for (int m = 0; m < MEMS; m++) if (select[m]) expected[m] = CODE_PASS;
+        transparent_run(expected, -1, $sformatf("transparent run %0d:", k));
+      end
+
+      // Reads that expect another background or the inverse of the last write
+      pick_memories(2);
+      foreach (program_word[e]) program_word[e] = '0;
+      program_word[0] = 20'h0_0C02;
+      program_word[1] = 20'h0_0612;
+      program_word[2] = 20'h0_0001;
+      backgrounds = 4'b0011;
+      load_setup();
+      expected.delete();
+      for (int m = 0; m < MEMS; m++) if (select[m]) expected[m] = CODE_PASS;
+      transparent_run(expected, -1, "program starting with a read:");
+      program_word[0] = 20'h0_0101;
+      program_word[1] = 20'h0_0602;
+      program_word[2] = 20'h0_0001;
+      backgrounds = 4'b0001;
+      load_setup();
+      transparent_run(expected, -1, "read of the inverse:");
+
+      // A write-only element in the middle and all four backgrounds
+      pick_memories(1);
+      default_program();
+      program_word[3] = 20'h0_0D13;
+      backgrounds = 4'b1111;
+      load_setup();
+      expected.delete();
+      expected[lowest_selected()] = CODE_PASS;
+      transparent_run(expected, -1, "write-only element:");
+
+      // A stuck-at cell fails only its own memory
+      pick_memories(3);
+      default_program();
+      backgrounds = 4'b0001;
+      load_setup();
+      expected.delete();
+      for (int m = 0; m < MEMS; m++) if (select[m]) expected[m] = CODE_PASS;
+      first = lowest_selected();
+      begin
+        fault_t f;
+        f = random_fault(first, main_cell(first));
+        f.kind = FAULT_STUCK;
+        mem_db::get(first, geom_rows(first), geom_cols(first)).faults.push_back(f);
+      end
+      expected[first] = -1;
+      transparent_run(expected, -1, "stuck-at:");
+
+      // Owners that never answer, never let go, or drop hold_ack early
+      write(R_HOLD_LIMIT, 32'd40);
+      pick_memories(3);
+      load_setup();
+      first = lowest_selected();
+      expected.delete();
+      for (int m = 0; m < MEMS; m++) if (select[m]) expected[m] = CODE_PASS;
+      vif.owner_mode[highest_selected()] = OWNER_SILENT;
+      expected[highest_selected()] = CODE_HOLD_TIMEOUT;
+      transparent_run(expected, -1, "silent owner:");
+      vif.owner_mode[highest_selected()] = OWNER_PROMPT;
+      expected[highest_selected()] = CODE_PASS;
+      vif.owner_mode[first] = OWNER_STUCK;
+      expected[first] = CODE_HOLD_TIMEOUT;
+      transparent_run(expected, -1, "owner holding hold_ack:");
+      vif.owner_mode[first] = OWNER_DROP;
+      vif.owner_drop_after = $urandom_range(1, 2000);
+      expected[first] = CODE_HOLD_LOST;
+      transparent_run(expected, -1, "owner dropping hold_ack:");
+      for (int m = 0; m < MEMS; m++) vif.owner_mode[m] = OWNER_PROMPT;
+      write(R_HOLD_LIMIT, 32'd1024);
+
+      // Abort in the prediction phase and in the test phase
+      pick_memories(1);
+      first = lowest_selected();
+      select[MEMS-1] = 1'b1;
+      if (first == MEMS - 1) select[0] = 1'b1;
+      first = lowest_selected();
+      load_setup();
+      vif.owner_delay = 2;
+      expected.delete();
+      expected[first] = CODE_ABORTED;
+      transparent_run(expected, first + 40, "abort in prediction:");
+      vif.owner_mode[first] = OWNER_SILENT;
+      transparent_run(expected, first + 60, "abort in the wait for hold_ack high:");
+      vif.owner_mode[first] = OWNER_STUCK;
+      transparent_run(expected, first + 60, "abort in the wait for hold_ack low:");
+      check(vif.hold_count[first] == 0, "hold rose with hold_ack stuck high");
+      vif.owner_mode[first] = OWNER_PROMPT;
+      begin
+        int area;
+        area = geom_rows(first) * geom_cols(first);
+        transparent_run(expected, first + 5 * area + 30 + $urandom_range(0, 12 * area),
+                        "abort in the test phase:");
+      end
+    endtask
+
+    // An abort of a destructive run ends the memory under test at once
+    task automatic destructive_abort();
+      bit          ok;
+      logic [31:0] value;
+      int          aborted_mem;
+      int          summary[4];
+      pick_memories(3);
+      default_program();
+      backgrounds = 4'b0001;
+      repeats     = 1;
+      load_setup();
+      clear_counters();
+      start_run();
+      clock($urandom_range(100, 3000));
+      write_abort();
+      wait_done(ok);
+      if (!ok) return;
+      aborted_mem = -1;
+      foreach (summary[i]) summary[i] = 0;
+      for (int m = 0; m < MEMS; m++) begin
+        read(R_RESULT + 20'(4 * m), value);
+        if (!select[m] || aborted_mem >= 0) begin
+          check(value == 0, $sformatf("destructive abort: memory %0d RESULT 0x%08h", m, value));
+        end else if (value[3:0] == 4'(CODE_ABORTED)) begin
+          aborted_mem = m;
+        end else begin
+          check(value[3:0] >= 4'(CODE_CLEAN) && value[3:0] <= 4'(CODE_VERIFY_FAIL), $sformatf(
+                "destructive abort: memory %0d RESULT 0x%08h before the abort", m, value));
+          summary[value[3:0]-1]++;
+        end
+        check(vif.hold_count[m] == 0 && vif.intact_count[m] == 0, $sformatf(
+              "destructive abort: memory %0d saw hold", m));
+      end
+      check(aborted_mem >= 0, "destructive abort: no memory ended ABORTED");
+      read(R_STATUS, value);
+      check(value[4:0] == 5'b10010 || value[4:0] == 5'b10110, $sformatf(
+            "destructive abort: STATUS 0x%08h", value));
+      read(R_TSUMMARY, value);
+      check(value == 32'h0100_0000, $sformatf("destructive abort: TSUMMARY 0x%08h", value));
+      read(R_SUMMARY, value);
+      check(value == {8'(summary[3]), 8'(summary[2]), 8'(summary[1]), 8'(summary[0])},
+            $sformatf("destructive abort: SUMMARY 0x%08h", value));
+      runs++;
+    endtask
+
+    // ------------------------------------------------------------------------
     // Sequence
     // ------------------------------------------------------------------------
 
@@ -1137,6 +1617,11 @@ package tb_bist_pkg;
       reset_mid_run();
       check_collect();
       scenario(0, all_kinds, 3);
+
+      transparent_checks();
+      destructive_abort();
+      clear_repairs();
+      scenario(0, all_kinds, 2);
 
       $display(
           "runs %0d, codes clean %0d repaired %0d unrepairable %0d verify-fail %0d, memories with intermittent fails %0d",

@@ -43,20 +43,10 @@ module sw_bist_group #(
   localparam int unsigned RESULT_W = 2;
   localparam int unsigned COUNT_W = 8;
   localparam int unsigned TCOUNT_W = 6;
-  localparam int unsigned CODE_W = 4;
 
   localparam logic [RESULT_W-1:0] BIRA_CLEAN = 2'd1;
   localparam logic [RESULT_W-1:0] BIRA_REPAIRED = 2'd2;
 
-  localparam logic [CODE_W-1:0] CODE_CLEAN = 4'd1;
-  localparam logic [CODE_W-1:0] CODE_REPAIRED = 4'd2;
-  localparam logic [CODE_W-1:0] CODE_UNREPAIRABLE = 4'd3;
-  localparam logic [CODE_W-1:0] CODE_VERIFY_FAIL = 4'd4;
-  localparam logic [CODE_W-1:0] CODE_PASS = 4'd5;
-  localparam logic [CODE_W-1:0] CODE_FAIL = 4'd6;
-  localparam logic [CODE_W-1:0] CODE_HOLD_TIMEOUT = 4'd7;
-  localparam logic [CODE_W-1:0] CODE_HOLD_LOST = 4'd8;
-  localparam logic [CODE_W-1:0] CODE_ABORTED = 4'd9;
 
   typedef enum logic [PHASE_W-1:0] {
     G_IDLE       = 4'd0,
@@ -171,6 +161,7 @@ module sw_bist_group #(
   logic                  seq_abort;
   logic     [  MEMS-1:0] mem_active;
   logic                  hold;
+  logic                  hold_ack;
   logic                  intact;
   logic                  hold_granted;
   logic                  hold_timeout;
@@ -220,7 +211,7 @@ module sw_bist_group #(
       .running    ((phase == G_PREDICT) || (phase == G_TEST)),
       .drop       (hold_drop),
       .drop_intact(drop_intact),
-      .hold_ack   (mem_rsp[mem].hold_ack),
+      .hold_ack   (hold_ack),
       .limit      (hold_limit),
       .hold       (hold),
       .intact     (intact),
@@ -229,7 +220,14 @@ module sw_bist_group #(
       .lost       (hold_lost)
   );
 
-  // hold and intact are registered, and only the memory in its turn sees them
+  // hold and intact are registered, and only the memory in its turn sees them.
+  // hold_ack is picked by the one-hot turn to keep its path into the request
+  // register short.
+  always_comb begin
+    hold_ack = 1'b0;
+    for (int m = 0; m < MEMS; m++) hold_ack = hold_ack || (mem_active[m] && mem_rsp[m].hold_ack);
+  end
+
   always_comb begin
     for (int m = 0; m < MEMS; m++) begin
       mem_req[m] = '0;
@@ -604,47 +602,29 @@ module sw_bist_group #(
 
   assign recording = (phase == G_RECORD) || (phase == G_RELEASE);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mem_result         <= '0;
-      fail_total         <= '0;
-      intermittent_total <= '0;
-      outcome_count      <= '0;
-      transparent_count  <= '0;
-      any_bad            <= 1'b0;
-    end else if (start && (phase == G_IDLE)) begin
-      mem_result         <= '0;
-      fail_total         <= '0;
-      intermittent_total <= '0;
-      outcome_count      <= '0;
-      transparent_count  <= '0;
-      any_bad            <= 1'b0;
-    end else begin
-      if ((phase == G_MAIN) && fail_valid) begin
-        if (fail_intermittent) intermittent_total <= intermittent_total + 1'b1;
-        else fail_total <= fail_total + 1'b1;
-      end
-      if (recording) begin
-        if (phase == G_RELEASE) mem_result[mem] <= 24'(code);
-        else mem_result[mem] <= {intermittent_count, solid_count, spare_bad, code};
-        case (code)
-          CODE_CLEAN: outcome_count[0] <= outcome_count[0] + 1'b1;
-          CODE_REPAIRED: outcome_count[1] <= outcome_count[1] + 1'b1;
-          CODE_UNREPAIRABLE: outcome_count[2] <= outcome_count[2] + 1'b1;
-          CODE_VERIFY_FAIL: outcome_count[3] <= outcome_count[3] + 1'b1;
-          CODE_PASS: transparent_count[0] <= transparent_count[0] + 1'b1;
-          CODE_FAIL: transparent_count[1] <= transparent_count[1] + 1'b1;
-          CODE_HOLD_TIMEOUT: transparent_count[2] <= transparent_count[2] + 1'b1;
-          CODE_HOLD_LOST: transparent_count[3] <= transparent_count[3] + 1'b1;
-          default: transparent_count[4] <= transparent_count[4] + 1'b1;
-        endcase
-        if ((code == CODE_UNREPAIRABLE) || (code == CODE_VERIFY_FAIL) || (code == CODE_FAIL) ||
-            (code == CODE_HOLD_LOST)) begin
-          any_bad <= 1'b1;
-        end
-      end
-    end
-  end
+  // START arrives only while the group is idle
+  sw_bist_results #(
+      .MEMS(MEMS)
+  ) u_results (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (start),
+      .fail_valid        (fail_valid && (phase == G_MAIN)),
+      .fail_intermittent (fail_intermittent),
+      .record            (recording),
+      .transparent       (phase == G_RELEASE),
+      .mem               (mem),
+      .code              (code),
+      .solid_count       (solid_count),
+      .intermittent_count(intermittent_count),
+      .spare_bad         (spare_bad),
+      .mem_result        (mem_result),
+      .fail_total        (fail_total),
+      .intermittent_total(intermittent_total),
+      .outcome_count     (outcome_count),
+      .transparent_count (transparent_count),
+      .any_bad           (any_bad)
+  );
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -669,6 +649,8 @@ module sw_bist_group #(
       rec_valid[0] && !rec_ready[0] && !aborting |=> rec_valid[0] && $stable(
       {rec_elem[0], rec_addr[0]}
   ));
+  a_start_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> phase == G_IDLE);
   a_seq_idle_at_start :
   assert property (@(posedge clk) disable iff (!rst_n) seq_start |-> !seq_busy);
   a_request_only_to_active :
@@ -677,8 +659,6 @@ module sw_bist_group #(
   assert property (@(posedge clk) disable iff (!rst_n) !run_transparent |-> hold_bits == '0);
   a_no_records_in_transparent :
   assert property (@(posedge clk) disable iff (!rst_n) run_transparent |-> rec_valid[0] == 1'b0);
-  a_result_code_known :
-  assert property (@(posedge clk) disable iff (!rst_n) recording |-> (code != '0) && (code <= 4'd9));
 
   for (genvar m = 0; m < MEMS; m++) begin : g_handshake
     a_request_needs_ack :

@@ -31,6 +31,22 @@ package sw_bist_pkg;
   localparam logic [REGION_W-1:0] REGION_LAST = 3'd4;
 
   // --------------------------------------------------------------------------
+  // Result codes
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned CODE_W = 4;
+
+  localparam logic [CODE_W-1:0] CODE_CLEAN = 4'd1;
+  localparam logic [CODE_W-1:0] CODE_REPAIRED = 4'd2;
+  localparam logic [CODE_W-1:0] CODE_UNREPAIRABLE = 4'd3;
+  localparam logic [CODE_W-1:0] CODE_VERIFY_FAIL = 4'd4;
+  localparam logic [CODE_W-1:0] CODE_PASS = 4'd5;
+  localparam logic [CODE_W-1:0] CODE_FAIL = 4'd6;
+  localparam logic [CODE_W-1:0] CODE_HOLD_TIMEOUT = 4'd7;
+  localparam logic [CODE_W-1:0] CODE_HOLD_LOST = 4'd8;
+  localparam logic [CODE_W-1:0] CODE_ABORTED = 4'd9;
+
+  // --------------------------------------------------------------------------
   // Position in the run
   // --------------------------------------------------------------------------
 

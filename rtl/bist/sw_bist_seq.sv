@@ -80,15 +80,15 @@ module sw_bist_seq
   logic                     predict;
   logic                     wind_up;
   logic                     gap;
+  position_t                pos_f;
   logic                     take_start;
+  logic                     load_fail;
+  logic                     advance;
 
   position_t                pos;
-  position_t                next_pos;
   logic                     next_end;
-  position_t                start_pos;
   logic                     start_empty;
-  position_t                restart_pos;
-  logic                     restart_empty;
+  logic                     predict_end;
   logic      [     ROW_W:0] run_rows;
   logic      [     COL_W:0] run_cols;
   logic      [    BG_W-1:0] start_d0_bg;
@@ -106,7 +106,7 @@ module sw_bist_seq
   logic                     elem_inv;
   logic                     restore_needed;
 
-  assign take_start  = start && (state == ST_IDLE) && !stop;
+  assign take_start  = start && (state == ST_IDLE);
   assign transparent = (run_mode == MODE_TRANSPARENT);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -130,14 +130,14 @@ module sw_bist_seq
       .backgrounds   (backgrounds),
       .transparent   (transparent),
       .predict       (predict),
+      .load_fail     (load_fail),
+      .fail_pos      (pos_f),
+      .advance       (advance),
       .pos           (pos),
       .restore_needed(restore_needed),
       .wind_up       (wind_up || abort_run),
-      .start_pos     (start_pos),
       .start_empty   (start_empty),
-      .restart_pos   (restart_pos),
-      .restart_empty (restart_empty),
-      .next_pos      (next_pos),
+      .predict_end   (predict_end),
       .next_end      (next_end),
       .run_rows      (run_rows),
       .run_cols      (run_cols),
@@ -225,20 +225,19 @@ module sw_bist_seq
   // Issue
   // --------------------------------------------------------------------------
 
-  tag_t                     tag_q;
-  tag_t                     tag_d;
-  logic                     fail_f;
-  kind_e                    kind_f;
-  logic      [REPEAT_W-1:0] rep_f;
-  position_t                pos_f;
-  logic                     detect;
-  logic                     halt;
-  logic                     issue_normal;
-  logic                     issue_confirm;
-  logic      [  DATA_W-1:0] pattern;
-  logic      [  DATA_W-1:0] transparent_wdata;
-  mem_req_t                 normal_req;
-  mem_req_t                 conf_req;
+  tag_t                    tag_q;
+  tag_t                    tag_d;
+  logic                    fail_f;
+  kind_e                   kind_f;
+  logic     [REPEAT_W-1:0] rep_f;
+  logic                    detect;
+  logic                    halt;
+  logic                    issue_normal;
+  logic                    issue_confirm;
+  logic     [  DATA_W-1:0] pattern;
+  logic     [  DATA_W-1:0] transparent_wdata;
+  mem_req_t                normal_req;
+  mem_req_t                conf_req;
 
   always_comb begin
     normal_req = map_request(pos.region, pos.row, pos.col, op_write, run_rows, run_cols);
@@ -304,7 +303,7 @@ module sw_bist_seq
   logic test_start;
 
   assign run_start  = (take_start && (mode == MODE_TRANSPARENT)) || clear;
-  assign test_start = issue_normal && transparent && predict && next_end;
+  assign test_start = issue_normal && predict_end;
 
   sw_bist_transparent u_transparent (
       .clk              (clk),
@@ -362,10 +361,15 @@ module sw_bist_seq
   // Control
   // --------------------------------------------------------------------------
 
+  // The position moves without regard to stop or an abort, which end the run
+  // in the same cycle, so hold_ack stays out of the advance path.
+  assign load_fail = ((state == ST_RUN) || (state == ST_TAIL)) && detect;
+  assign advance = ((state == ST_RUN) && !detect && !gap) ||
+      ((state == ST_CONFIRM) && (conf_op == '0) && (conf_rep == '0));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state      <= ST_IDLE;
-      pos        <= '0;
       predict    <= 1'b0;
       wind_up    <= 1'b0;
       gap        <= 1'b0;
@@ -378,11 +382,6 @@ module sw_bist_seq
       rep_failed <= '0;
       wait_count <= '0;
       resume_end <= 1'b0;
-    end else if (stop && (state != ST_IDLE)) begin
-      state   <= ST_IDLE;
-      predict <= 1'b0;
-      wind_up <= 1'b0;
-      gap     <= 1'b0;
     end else begin
       // After the last transparent request an abort leaves the result alone
       if (abort_run && ((state == ST_RUN) || (!transparent && (state != ST_IDLE) &&
@@ -394,7 +393,6 @@ module sw_bist_seq
       case (state)
         ST_IDLE: begin
           if (take_start) begin
-            pos     <= start_pos;
             predict <= (mode == MODE_TRANSPARENT);
             wind_up <= 1'b0;
             gap     <= 1'b0;
@@ -414,23 +412,16 @@ module sw_bist_seq
             fail_pos   <= pos_f;
             fail_count <= program_word[pos_f.elem][OP_W-1:0];
             fail_ops   <= program_word[pos_f.elem][ELEM_W-1:8];
-            pos        <= pos_f;
             conf_rep   <= '0;
             conf_op    <= '0;
             rep_failed <= '0;
           end else if (state == ST_RUN) begin
             if (gap) begin
               gap <= 1'b0;
-            end else if (test_start) begin
+            end else if (predict_end) begin
               // The test phase follows the last prediction read at once
-              pos     <= restart_pos;
               predict <= 1'b0;
-              if (restart_empty) begin
-                state      <= ST_TAIL;
-                wait_count <= '0;
-              end
             end else begin
-              pos <= next_pos;
               gap <= gap_next;
               if (next_end) begin
                 state      <= ST_TAIL;
@@ -445,17 +436,15 @@ module sw_bist_seq
         end
 
         ST_CONFIRM: begin
+          if (conf_op == OP_W'(3'd0) && conf_rep == '0) resume_end <= next_end;
           if (halt) begin
             state <= ST_END;
-          end else begin
-            if (conf_op == OP_W'(3'd0) && conf_rep == '0) begin
-              pos        <= next_pos;
-              resume_end <= next_end;
-            end
-            if (conf_last) begin
-              state      <= ST_DRAIN;
-              wait_count <= '0;
-            end else if (conf_op == fail_count) begin
+          end else if (conf_last) begin
+            state      <= ST_DRAIN;
+            wait_count <= '0;
+          end
+          if (!conf_last) begin
+            if (conf_op == fail_count) begin
               conf_op  <= '0;
               conf_rep <= conf_rep + 1'b1;
             end else begin
@@ -484,6 +473,9 @@ module sw_bist_seq
       if ((state == ST_CONFIRM || state == ST_DRAIN) && fail_f && kind_f == KIND_CONFIRM) begin
         rep_failed[rep_f] <= 1'b1;
       end
+
+      // hold_ack fell: back to idle without done
+      if (stop) state <= ST_IDLE;
     end
   end
 

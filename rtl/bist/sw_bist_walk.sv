@@ -18,14 +18,14 @@ module sw_bist_walk
     input  logic      [         3:0]             backgrounds,
     input  logic                                 transparent,
     input  logic                                 predict,
-    input  position_t                            pos,
+    input  logic                                 load_fail,
+    input  position_t                            fail_pos,
+    input  logic                                 advance,
+    output position_t                            pos,
     input  logic                                 restore_needed,
     input  logic                                 wind_up,
-    output position_t                            start_pos,
     output logic                                 start_empty,
-    output position_t                            restart_pos,
-    output logic                                 restart_empty,
-    output position_t                            next_pos,
+    output logic                                 predict_end,
     output logic                                 next_end,
     output logic      [     ROW_W:0]             run_rows,
     output logic      [     COL_W:0]             run_cols,
@@ -46,10 +46,9 @@ module sw_bist_walk
 
   localparam int unsigned SLOTS = 7;
 
-  typedef struct packed {
-    position_t pos;
-    logic      empty;
-  } entry_t;
+  position_t start_pos;
+  position_t restart_pos;
+  position_t next_pos;
 
   // --------------------------------------------------------------------------
   // Element decode
@@ -76,34 +75,32 @@ module sw_bist_walk
 
   // First position of a run. A transparent run leaves out a write-only
   // element 0 in its first background.
-  function automatic entry_t entry_of(logic [MODE_W-1:0] of_mode, logic [ROW_W:0] nrows,
-                                      logic [COL_W:0] ncols, logic [3:0] bgs, logic skip,
-                                      logic has_second, logic down_first, logic down_second);
-    entry_t            result;
-    logic              spare;
-    logic              down;
-    logic   [BG_W-1:0] first;
-    logic   [  BG_W:0] second;
+  function automatic position_t entry_of(logic [MODE_W-1:0] of_mode, logic [ROW_W:0] nrows,
+                                         logic [COL_W:0] ncols, logic [3:0] bgs, logic skip,
+                                         logic has_second, logic down_first, logic down_second);
+    position_t            result;
+    logic                 spare;
+    logic                 down;
+    logic      [BG_W-1:0] first;
+    logic      [  BG_W:0] second;
     spare = (of_mode == MODE_SPARE);
     first = lowest_bg(bgs);
     second = following_of(bgs, first);
     result = '0;
-    result.pos.region = spare ? REGION_ROW0 : REGION_MAIN;
-    result.pos.bg = first;
+    result.region = spare ? REGION_ROW0 : REGION_MAIN;
+    result.bg = first;
     down = down_first;
     if ((of_mode == MODE_TRANSPARENT) && skip) begin
       if (has_second) begin
-        result.pos.elem = ELEM_INDEX_W'(1);
+        result.elem = ELEM_INDEX_W'(1);
         down = down_second;
       end else if (second[BG_W]) begin
-        result.pos.bg = second[BG_W-1:0];
-      end else begin
-        result.empty = 1'b1;
+        result.bg = second[BG_W-1:0];
       end
     end
     if (down) begin
-      result.pos.row = spare ? '0 : RIDX_W'(nrows) - 1'b1;
-      result.pos.col = spare ? CIDX_W'(ncols) + 1'b1 : CIDX_W'(ncols) - 1'b1;
+      result.row = spare ? '0 : RIDX_W'(nrows) - 1'b1;
+      result.col = spare ? CIDX_W'(ncols) + 1'b1 : CIDX_W'(ncols) - 1'b1;
     end
     return result;
   endfunction
@@ -182,49 +179,144 @@ module sw_bist_walk
 
   assign start_d0_bg = lowest_bg(backgrounds);
 
-  entry_t start_entry;
-  entry_t restart_entry;
-
-  assign start_entry = entry_of(
+  assign start_pos = entry_of(
       mode, rows, cols, backgrounds, first_write_only, second_elem, first_down, second_down
   );
-  assign restart_entry = entry_of(
+  assign restart_pos = entry_of(
       run_mode, run_rows, run_cols, run_bgs, first_write_only, second_elem, first_down, second_down
   );
-  assign start_pos = start_entry.pos;
-  assign start_empty = start_entry.empty;
-  assign restart_pos = restart_entry.pos;
-  assign restart_empty = restart_entry.empty;
+
+  // One write-only element over one background issues nothing
+  logic [BG_W:0] start_second_bg;
+
+  assign start_second_bg = following_of(backgrounds, start_d0_bg);
+  assign start_empty = (mode == MODE_TRANSPARENT) && first_write_only && !second_elem &&
+      !start_second_bg[BG_W];
+
+  // --------------------------------------------------------------------------
+  // Element decode
+  // --------------------------------------------------------------------------
+
+  // The current element is loaded into a register when the position enters
+  // it, which keeps the program multiplexer out of the advance path. In the
+  // transparent mode an element that starts with a write gets the added read
+  // as slot 0, and count includes it.
+  typedef struct packed {
+    logic [OP_W-1:0] count;
+    logic [11:0]     ops;
+    logic            added;
+    logic            down;
+    logic            fast_col;
+    logic            last;
+  } element_t;
+
+  function automatic element_t element_of(logic [OP_W-1:0] count, logic [11:0] ops, logic down,
+                                          logic fast_col, logic last, logic with_read);
+    element_t result;
+    result.count    = count + OP_W'(with_read);
+    result.ops      = ops;
+    result.added    = with_read;
+    result.down     = down;
+    result.fast_col = fast_col;
+    result.last     = last;
+    return result;
+  endfunction
+
+  // The restore element is (r, w) with the write of D0
+  function automatic element_t restore_element(logic inv);
+    element_t result;
+    result       = '0;
+    result.count = OP_W'(2);
+    result.ops   = {10'd0, inv, 1'b1};
+    result.added = 1'b1;
+    result.last  = 1'b1;
+    return result;
+  endfunction
+
+  function automatic logic last_of(logic [ELEMENTS-1:0][ELEM_W-1:0] words,
+                                   logic [ELEM_INDEX_W-1:0] elem);
+    return (elem == ELEM_INDEX_W'(ELEMENTS - 1)) || (words[elem+1'b1][OP_W-1:0] == '0);
+  endfunction
+
+  element_t                    cur;
+  element_t                    next_cur;
+  element_t                    following_elem;
+  element_t                    first_elem;
+  element_t                    start_elem;
+  element_t                    restart_elem;
+  element_t                    fail_elem;
+  element_t                    second_elem_decoded;
+  logic                        starting_transparent;
+  logic     [ELEM_INDEX_W-1:0] following_index;
+
+  assign following_index = pos.elem + 1'b1;
+
+  assign following_elem = element_of(
+      program_word[following_index][OP_W-1:0],
+      program_word[following_index][ELEM_W-1:8],
+      program_word[following_index][4],
+      program_word[following_index][5],
+      last_of(
+          program_word, following_index
+      ),
+      transparent && program_word[following_index][8]
+  );
+  assign starting_transparent = start ? (mode == MODE_TRANSPARENT) : transparent;
+  assign first_elem = element_of(
+      first_count,
+      first_ops,
+      first_down,
+      program_word[0][5],
+      !second_elem,
+      starting_transparent && first_ops[0]
+  );
+  assign fail_elem = element_of(
+      program_word[fail_pos.elem][OP_W-1:0],
+      program_word[fail_pos.elem][ELEM_W-1:8],
+      program_word[fail_pos.elem][4],
+      program_word[fail_pos.elem][5],
+      last_of(
+          program_word, fail_pos.elem
+      ),
+      1'b0
+  );
+
+  // A run starts at element 0, or at element 1 where element 0 is left out.
+  // The mode of the start cycle is the one written with START.
+  assign second_elem_decoded = element_of(
+      program_word[1][OP_W-1:0],
+      program_word[1][ELEM_W-1:8],
+      second_down,
+      program_word[1][5],
+      last_of(
+          program_word, ELEM_INDEX_W'(1)
+      ),
+      starting_transparent && program_word[1][8]
+  );
+  assign start_elem = start_pos.elem[0] ? second_elem_decoded : first_elem;
+  assign restart_elem = restart_pos.elem[0] ? second_elem_decoded : first_elem;
 
   // --------------------------------------------------------------------------
   // Slots of the current element
   // --------------------------------------------------------------------------
 
-  logic [ OP_W-1:0]      cur_count;
-  logic [     11:0]      cur_ops;
-  logic                  added;
-  logic [ OP_W-1:0]      slot_count;
-  logic [SLOTS-1:0][1:0] slot;
-  logic [SLOTS-1:0]      slot_read;
-  logic                  cur_down;
-  logic                  cur_fast_col;
   logic [ OP_W-1:0]      following_slot;
   logic                  following_read;
+  logic [SLOTS-1:0][1:0] slot;
+  logic [SLOTS-1:0]      slot_read;
 
-  assign cur_count = program_word[pos.elem][OP_W-1:0];
-  assign cur_ops = program_word[pos.elem][ELEM_W-1:8];
-  assign added = transparent && !pos.restore && cur_ops[0];
-  assign cur_down = !pos.restore && program_word[pos.elem][4];
-  assign cur_fast_col = !pos.restore && program_word[pos.elem][5];
-
-  // The restore element is (r, w) with the write of D0
   always_comb begin
-    slot_count = pos.restore ? OP_W'(2) : cur_count + OP_W'(added);
+    elem_write = 1'b0;
+    elem_inv   = 1'b0;
     for (int k = 0; k < SLOTS; k++) begin
-      if (pos.restore) slot[k] = (k == 0) ? 2'b00 : {d0_inv, 1'b1};
-      else if (added) slot[k] = (k == 0) ? 2'b00 : op_code(cur_ops, OP_W'(k - 1));
-      else slot[k] = op_code(cur_ops, OP_W'(k));
-      slot_read[k] = (OP_W'(k) < slot_count) && !slot[k][0];
+      if (cur.added) slot[k] = (k == 0) ? 2'b00 : op_code(cur.ops, OP_W'(k - 1));
+      else slot[k] = op_code(cur.ops, OP_W'(k));
+      if (OP_W'(k) >= cur.count) slot[k] = 2'b00;
+      slot_read[k] = (OP_W'(k) < cur.count) && !slot[k][0];
+      if (slot[k][0]) begin
+        elem_write = 1'b1;
+        elem_inv   = slot[k][1];
+      end
     end
   end
 
@@ -248,16 +340,10 @@ module sw_bist_walk
   always_comb begin
     op_written     = 1'b0;
     op_written_inv = 1'b0;
-    elem_write     = 1'b0;
-    elem_inv       = 1'b0;
     for (int k = 0; k < SLOTS; k++) begin
-      if ((OP_W'(k) < slot_count) && slot[k][0]) begin
-        elem_write = 1'b1;
-        elem_inv   = slot[k][1];
-        if (OP_W'(k) < pos.op) begin
-          op_written     = 1'b1;
-          op_written_inv = slot[k][1];
-        end
+      if (slot[k][0] && (OP_W'(k) < pos.op)) begin
+        op_written     = 1'b1;
+        op_written_inv = slot[k][1];
       end
     end
   end
@@ -270,25 +356,18 @@ module sw_bist_walk
   logic              inner_wrap;
   logic              outer_wrap;
   logic              addr_wrap;
-  logic              last_elem;
   logic [    BG_W:0] following_bg;
-  logic [  OP_W-1:0] following_count;
-  logic              following_down;
   logic [RIDX_W-1:0] pos_row_last;
   logic [CIDX_W-1:0] pos_col_last;
   logic [RIDX_W-1:0] region_row_last;
   logic [CIDX_W-1:0] region_col_last;
-
-  assign following_count = program_word[pos.elem+1'b1][OP_W-1:0];
-  assign following_down = program_word[pos.elem+1'b1][4];
 
   assign following_bg = following_of(run_bgs, pos.bg);
 
   assign pos_row_last = row_last[pos.region];
   assign pos_col_last = col_last[pos.region];
 
-  assign last_op = (transparent && predict) ? !following_read : (pos.op == slot_count - 1'b1);
-  assign last_elem = (pos.elem == ELEM_INDEX_W'(ELEMENTS - 1)) || (following_count == '0);
+  assign last_op = (transparent && predict) ? !following_read : (pos.op == cur.count - 1'b1);
   assign gap_next = transparent && !predict && (pos.op == '0) && !last_op && slot[1][0];
   assign elem_end = last_op && addr_wrap;
 
@@ -300,27 +379,29 @@ module sw_bist_walk
     step_col   = pos.col;
     inner_wrap = 1'b0;
     outer_wrap = 1'b0;
-    if (!cur_fast_col) begin
-      inner_wrap = cur_down ? (pos.row == '0) : (pos.row == pos_row_last);
-      outer_wrap = cur_down ? (pos.col == '0) : (pos.col == pos_col_last);
-      if (!inner_wrap) step_row = cur_down ? pos.row - 1'b1 : pos.row + 1'b1;
+    if (!cur.fast_col) begin
+      inner_wrap = cur.down ? (pos.row == '0) : (pos.row == pos_row_last);
+      outer_wrap = cur.down ? (pos.col == '0) : (pos.col == pos_col_last);
+      if (!inner_wrap) step_row = cur.down ? pos.row - 1'b1 : pos.row + 1'b1;
       else begin
-        step_row = cur_down ? pos_row_last : '0;
-        step_col = cur_down ? pos.col - 1'b1 : pos.col + 1'b1;
+        step_row = cur.down ? pos_row_last : '0;
+        step_col = cur.down ? pos.col - 1'b1 : pos.col + 1'b1;
       end
     end else begin
-      inner_wrap = cur_down ? (pos.col == '0) : (pos.col == pos_col_last);
-      outer_wrap = cur_down ? (pos.row == '0) : (pos.row == pos_row_last);
-      if (!inner_wrap) step_col = cur_down ? pos.col - 1'b1 : pos.col + 1'b1;
+      inner_wrap = cur.down ? (pos.col == '0) : (pos.col == pos_col_last);
+      outer_wrap = cur.down ? (pos.row == '0) : (pos.row == pos_row_last);
+      if (!inner_wrap) step_col = cur.down ? pos.col - 1'b1 : pos.col + 1'b1;
       else begin
-        step_col = cur_down ? pos_col_last : '0;
-        step_row = cur_down ? pos.row - 1'b1 : pos.row + 1'b1;
+        step_col = cur.down ? pos_col_last : '0;
+        step_row = cur.down ? pos.row - 1'b1 : pos.row + 1'b1;
       end
     end
     addr_wrap = inner_wrap && outer_wrap;
 
     next_pos = pos;
+    next_cur = cur;
     next_end = 1'b0;
+    predict_end = 1'b0;
     region_row_last = row_last[pos.region+1'b1];
     region_col_last = col_last[pos.region+1'b1];
     if (!last_op) begin
@@ -329,27 +410,34 @@ module sw_bist_walk
       next_pos.op  = '0;
       next_pos.row = step_row;
       next_pos.col = step_col;
-    end else if (transparent && (pos.restore || wind_up || (last_elem && !following_bg[BG_W])))
-    begin
+    end else if (transparent && (pos.restore || wind_up || (cur.last && !following_bg[BG_W]))) begin
       // After the last element, or the element an abort lets finish
+      // The test phase starts over where the prediction phase ends
       if (!pos.restore && restore_needed) begin
         next_pos         = '0;
         next_pos.restore = 1'b1;
         next_pos.bg      = d0_bg;
+        next_cur         = restore_element(d0_inv);
+      end else if (predict) begin
+        next_pos    = restart_pos;
+        next_cur    = restart_elem;
+        predict_end = 1'b1;
       end else begin
         next_end = 1'b1;
       end
-    end else if (!last_elem) begin
+    end else if (!cur.last) begin
       next_pos.op   = '0;
-      next_pos.elem = pos.elem + 1'b1;
-      next_pos.row  = following_down ? pos_row_last : '0;
-      next_pos.col  = following_down ? pos_col_last : '0;
+      next_pos.elem = following_index;
+      next_pos.row  = following_elem.down ? pos_row_last : '0;
+      next_pos.col  = following_elem.down ? pos_col_last : '0;
+      next_cur      = following_elem;
     end else if (following_bg[BG_W]) begin
       next_pos.op   = '0;
       next_pos.elem = '0;
       next_pos.bg   = following_bg[BG_W-1:0];
       next_pos.row  = first_down ? pos_row_last : '0;
       next_pos.col  = first_down ? pos_col_last : '0;
+      next_cur      = first_elem;
     end else if (pos.region != final_region) begin
       next_pos.op     = '0;
       next_pos.elem   = '0;
@@ -357,8 +445,29 @@ module sw_bist_walk
       next_pos.region = pos.region + 1'b1;
       next_pos.row    = first_down ? region_row_last : '0;
       next_pos.col    = first_down ? region_col_last : '0;
+      next_cur        = first_elem;
     end else begin
       next_end = 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Position register
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos <= '0;
+      cur <= '0;
+    end else if (start) begin
+      pos <= start_pos;
+      cur <= start_elem;
+    end else if (load_fail) begin
+      pos <= fail_pos;
+      cur <= fail_elem;
+    end else if (advance) begin
+      pos <= next_pos;
+      cur <= next_cur;
     end
   end
 

@@ -9,6 +9,7 @@ rtl/bist/sw_bist_walk.sv
 rtl/bist/sw_bist_transparent.sv
 rtl/bist/sw_bist_seq.sv
 rtl/bist/sw_bist_hold.sv
+rtl/bist/sw_bist_results.sv
 rtl/bist/sw_bist_regs.sv
 rtl/bist/sw_bist_group.sv
 rtl/bist/sw_repair_chain.sv

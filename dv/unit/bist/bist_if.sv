@@ -31,6 +31,12 @@ interface bist_if #(
   logic            [SW_MEM_ROW_W-1:0] col_addr;
   sw_repair_t      [        MEMS-1:0] repair;
   sw_repair_t      [        MEMS-1:0] programmed;
+  logic                               fuse_loading;
+  logic                               transparent_busy;
+  logic                               transparent;
+  logic            [            15:0] hold_limit;
+  int                                 abort_count;
+  int                                 start_count;
   longint unsigned                    cycle;
 
 endinterface

@@ -100,6 +100,20 @@ module tb_bist;
 
   assign vif.repair = repair;
 
+  // Register outputs that the group takes in, for the register checks
+  assign vif.transparent = u_group.u_regs.transparent;
+  assign vif.hold_limit  = u_group.u_regs.hold_limit;
+
+  always @(posedge clk or negedge vif.rst_n) begin
+    if (!vif.rst_n) begin
+      vif.abort_count <= 0;
+      vif.start_count <= 0;
+    end else begin
+      if (u_group.u_regs.abort) vif.abort_count <= vif.abort_count + 1;
+      if (u_group.u_regs.start) vif.start_count <= vif.start_count + 1;
+    end
+  end
+
   for (genvar m = 0; m < MEMS; m++) begin : g_mem
     sw_mem_model #(
         .CFG      (CFG),
@@ -220,6 +234,7 @@ module tb_bist;
     vif.fuse_addr     = '0;
     vif.collect_start = 1'b0;
     vif.col_ready     = 1'b0;
+    vif.fuse_loading  = 1'b0;
     env               = new(vif);
     #1 vif.rst_n = 1'b0;
     env.run();

@@ -26,6 +26,10 @@ package tb_bist_pkg;
   localparam logic [19:0] R_FAILS = BASE + 20'h018;
   localparam logic [19:0] R_INTERMITTENTS = BASE + 20'h01C;
   localparam logic [19:0] R_SUMMARY = BASE + 20'h020;
+  localparam logic [19:0] R_HOLD_LIMIT = BASE + 20'h024;
+  localparam logic [19:0] R_SIG_PREDICT = BASE + 20'h028;
+  localparam logic [19:0] R_SIG_TEST = BASE + 20'h02C;
+  localparam logic [19:0] R_TSUMMARY = BASE + 20'h030;
   localparam logic [19:0] R_PROGRAM = BASE + 20'h040;
   localparam logic [19:0] R_RESULT = BASE + 20'h100;
   localparam logic [19:0] R_REPAIR = BASE + 20'h200;
@@ -822,7 +826,7 @@ package tb_bist_pkg;
         now = vif.programmed[m];
         check(readback_ok(readback, now), $sformatf(
               "memory %0d: REPAIR readback 0x%08h", m, readback));
-        code = int'(result[2:0]);
+        code = int'(result[3:0]);
         if (!select[m]) begin
           check(result == 0, $sformatf("memory %0d not selected but result 0x%08h", m, result));
           check(now == applied[m], $sformatf("memory %0d not selected but repair changed", m));
@@ -899,8 +903,16 @@ package tb_bist_pkg;
       read(R_SUMMARY, value);
       check(value == {8'(counts[4]), 8'(counts[3]), 8'(counts[2]), 8'(counts[1])}, $sformatf(
             "SUMMARY 0x%08h", value));
+      read(R_TSUMMARY, value);
+      check(value == 0, $sformatf("TSUMMARY 0x%08h after a destructive run", value));
+      read(R_SIG_PREDICT, value);
+      check(value == 0, $sformatf("SIG_PREDICT 0x%08h after a destructive run", value));
+      read(R_SIG_TEST, value);
+      check(value == 0, $sformatf("SIG_TEST 0x%08h after a destructive run", value));
       read(R_STATUS, value);
       check(value[1:0] == 2'b10, $sformatf("STATUS 0x%08h after the run", value));
+      check(value[4:3] == 2'b00, $sformatf("STATUS 0x%08h: mode or abort set by a destructive run",
+                                           value));
       check(value[2] == ((counts[3] + counts[4]) != 0), "STATUS unrepairable flag");
       runs++;
     endtask
@@ -956,6 +968,7 @@ package tb_bist_pkg;
 
     task automatic register_checks();
       logic [31:0] value;
+      logic [19:0] transparent_reads[] = '{R_SIG_PREDICT, R_SIG_TEST, R_TSUMMARY};
       read(R_CTRL, value);
       check(value == 32'h0000_0130, $sformatf("CTRL reset 0x%08h", value));
       for (int e = 0; e < 6; e++) begin
@@ -971,8 +984,13 @@ package tb_bist_pkg;
       write(R_STATUS, 32'h1, 1);
       write(R_RESULT, 32'h1, 1);
       write(R_REPAIR, 32'h1, 1);
-      read(BASE + 20'h030, value, 1);
-      write(BASE + 20'h030, 32'h1, 1);
+      foreach (transparent_reads[k]) begin
+        read(transparent_reads[k], value);
+        check(value == 0, $sformatf("register 0x%05h reset 0x%08h", transparent_reads[k], value));
+        write(transparent_reads[k], 32'h1, 1);
+      end
+      read(BASE + 20'h034, value, 1);
+      write(BASE + 20'h034, 32'h1, 1);
       read(R_RESULT + 20'(4 * MEMS), value, 1);
       read(BASE + 20'h002, value, 1);
       read(R_REPAIR_WRITE, value);
@@ -986,6 +1004,8 @@ package tb_bist_pkg;
       read(R_STATUS, value);
       check(value[0] == 1'b0, "start refused with an empty program");
       write(R_PROGRAM, 32'(MARCH_C_MINUS[0]));
+      hold_limit_checks();
+      ctrl_mode_checks();
       // Another group's window stays silent
       begin
         bit quiet;
@@ -1003,9 +1023,65 @@ package tb_bist_pkg;
       end
     endtask
 
+    // HOLD_LIMIT reads back as written and acts as at least 8
+    task automatic hold_limit_checks();
+      logic [31:0] value;
+      logic [15:0] written[] = '{16'd0, 16'd7, 16'd8, 16'd9, 16'd1, 16'hFFFF};
+      read(R_HOLD_LIMIT, value);
+      check(value == 32'd1024, $sformatf("HOLD_LIMIT reset 0x%08h", value));
+      check(vif.hold_limit == 16'd1024, $sformatf("hold limit %0d after reset", vif.hold_limit));
+      foreach (written[k]) begin
+        write(R_HOLD_LIMIT, 32'hABCD_0000 | 32'(written[k]));
+        read(R_HOLD_LIMIT, value);
+        check(value == 32'(written[k]), $sformatf(
+              "HOLD_LIMIT 0x%08h after a write of %0d", value, written[k]));
+        check(vif.hold_limit == ((written[k] < 8) ? 16'd8 : written[k]), $sformatf(
+              "hold limit %0d after a write of %0d", vif.hold_limit, written[k]));
+      end
+      access_strobed(R_HOLD_LIMIT, 32'h0000_1234, 4'b0001);
+      read(R_HOLD_LIMIT, value);
+      check(value == 32'h0000_FF34, $sformatf("HOLD_LIMIT 0x%08h after a low byte write", value));
+      write(R_HOLD_LIMIT, 32'd1024);
+    endtask
+
+    // CTRL.TRANSPARENT, ABORT while idle and START with ABORT
+    task automatic ctrl_mode_checks();
+      logic [31:0] value;
+      int          aborts;
+      int          starts;
+      aborts = vif.abort_count;
+      starts = vif.start_count;
+      write(R_CTRL, 32'h0000_0134);
+      read(R_CTRL, value);
+      check(value == 32'h0000_0134, $sformatf("CTRL 0x%08h, TRANSPARENT not kept", value));
+      check(vif.transparent, "transparent mode output low with CTRL.TRANSPARENT set");
+      write(R_CTRL, 32'h0000_0222);
+      read(R_CTRL, value);
+      check(value == 32'h0000_0220, $sformatf("CTRL 0x%08h after ABORT while idle", value));
+      check(!vif.transparent, "transparent mode output high with CTRL.TRANSPARENT clear");
+      write(R_CTRL, 32'h0000_0133, 1);
+      write(R_CTRL, 32'h0000_0137, 1);
+      read(R_CTRL, value);
+      check(value == 32'h0000_0220, $sformatf("CTRL 0x%08h after START with ABORT", value));
+      read(R_STATUS, value);
+      check(value[0] == 1'b0, "START with ABORT started a run");
+      check(vif.abort_count == aborts, "abort pulse while idle");
+      check(vif.start_count == starts, "start pulse from a refused START");
+      write(R_CTRL, 32'h0000_0130);
+    endtask
+
+    task automatic access_strobed(logic [19:0] addr, logic [31:0] data, logic [3:0] strb);
+      logic [31:0] rdata;
+      bit          err;
+      access (1, addr, data, strb, rdata, err);
+      check(!err, $sformatf("strobed write 0x%05h refused", addr));
+    endtask
+
     task automatic busy_checks();
       logic [31:0] value;
       bit          ok;
+      int          aborts;
+      aborts      = vif.abort_count;
       select = 1;
       inject(0, 1);
       default_program();
@@ -1020,6 +1096,14 @@ package tb_bist_pkg;
       write(R_MEM_SELECT, 32'h0, 1);
       write(R_REPAIR_WRITE, 32'h0000_0400, 1);
       write(R_CTRL, 32'h1, 1);
+      write(R_HOLD_LIMIT, 32'h20, 1);
+      read(R_HOLD_LIMIT, value);
+      check(value == 32'd1024, $sformatf("HOLD_LIMIT 0x%08h after a refused write", value));
+      write(R_CTRL, 32'h0000_0124, 1);
+      write(R_CTRL, 32'h0000_0003, 1);
+      read(R_CTRL, value);
+      check(value == 32'h0000_0120, $sformatf("CTRL 0x%08h after refused writes", value));
+      check(vif.abort_count == aborts, "abort pulse from a refused write");
       wait_done(ok);
       if (ok) check_run();
       write(R_IRQ_STATUS, 32'h1);

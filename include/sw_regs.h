@@ -373,7 +373,7 @@
 #define SW_FUSE_ERRORS              0x010u
 #define SW_FUSE_LOAD_INFO           0x014u
 #define SW_FUSE_PROGRAM_INFO        0x018u
-#define SW_FUSE_REFUSED             0x01Cu
+#define SW_FUSE_LOAD_REFUSED        0x01Cu
 #define SW_FUSE_IMAGE_INDEX         0x020u
 #define SW_FUSE_IMAGE_LOW           0x024u
 #define SW_FUSE_IMAGE_HIGH          0x028u
@@ -417,8 +417,8 @@
 #define SW_FUSE_PI_HEADER_SHIFT     24u
 #define SW_FUSE_COUNT_MASK          0x000000FFu
 
-/* REFUSED */
-#define SW_FUSE_REFUSED_LOADS_MASK  0x000000FFu
+/* LOAD_REFUSED, saturating */
+#define SW_FUSE_LOAD_REFUSED_MASK   0x000000FFu
 
 #define SW_FUSE_IMAGE_INDEX_MASK    0x0000003Fu
 

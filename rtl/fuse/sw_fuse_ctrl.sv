@@ -31,7 +31,6 @@ module sw_fuse_ctrl #(
     input  cfg_req_t                             cfg_req,
     output cfg_rsp_t                             cfg_rsp,
     input  logic                                 transparent_busy,
-    output logic                                 load_busy,
     output logic                                 load_done,
     output logic                                 load_fail,
     output logic                                 irq
@@ -60,6 +59,7 @@ module sw_fuse_ctrl #(
   logic                   image_start;
   logic [FUSE_ADDR_W-1:0] image_index;
   logic                   busy;
+  logic                   load_busy;
   logic                   program_busy;
   logic                   image_busy;
   logic                   load_go;

@@ -48,7 +48,7 @@ module sw_fuse_regs #(
   localparam logic [OFFSET_W-1:0] OFF_ERRORS = 12'h010;
   localparam logic [OFFSET_W-1:0] OFF_LOAD_INFO = 12'h014;
   localparam logic [OFFSET_W-1:0] OFF_PROGRAM_INFO = 12'h018;
-  localparam logic [OFFSET_W-1:0] OFF_REFUSED = 12'h01C;
+  localparam logic [OFFSET_W-1:0] OFF_LOAD_REFUSED = 12'h01C;
   localparam logic [OFFSET_W-1:0] OFF_IMAGE_INDEX = 12'h020;
   localparam logic [OFFSET_W-1:0] OFF_IMAGE_LOW = 12'h024;
   localparam logic [OFFSET_W-1:0] OFF_IMAGE_HIGH = 12'h028;
@@ -104,7 +104,7 @@ module sw_fuse_regs #(
   logic is_errors;
   logic is_load_info;
   logic is_program_info;
-  logic is_refused;
+  logic is_load_refused;
   logic is_image_index;
   logic is_image_low;
   logic is_image_high;
@@ -121,14 +121,14 @@ module sw_fuse_regs #(
   assign is_errors = access_offset == OFF_ERRORS;
   assign is_load_info = access_offset == OFF_LOAD_INFO;
   assign is_program_info = access_offset == OFF_PROGRAM_INFO;
-  assign is_refused = access_offset == OFF_REFUSED;
+  assign is_load_refused = access_offset == OFF_LOAD_REFUSED;
   assign is_image_index = access_offset == OFF_IMAGE_INDEX;
   assign is_image_low = access_offset == OFF_IMAGE_LOW;
   assign is_image_high = access_offset == OFF_IMAGE_HIGH;
 
   assign writable = is_ctrl || is_irq_status || is_irq_enable || is_image_index;
   assign mapped = writable || is_status || is_errors || is_load_info || is_program_info ||
-      is_refused || is_image_low || is_image_high;
+      is_load_refused || is_image_low || is_image_high;
 
   // A start is refused while an operation runs, and programming also needs a
   // finished load without the flag, because only such a load tells which
@@ -224,7 +224,7 @@ module sw_fuse_regs #(
     if (is_errors) read_value = error_counts;
     if (is_load_info) read_value = load_info;
     if (is_program_info) read_value = program_info;
-    if (is_refused) read_value[7:0] = refused_loads;
+    if (is_load_refused) read_value[7:0] = refused_loads;
     if (is_image_index) read_value[FUSE_ADDR_W-1:0] = image_index;
     if (is_image_low) read_value = image_word[31:0];
     if (is_image_high) read_value = image_word[63:32];

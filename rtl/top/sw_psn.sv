@@ -487,6 +487,9 @@ module sw_psn #(
   logic [GROUPS-1:0]            group_transparent;
   logic                         fuse_loading;
 
+  // A load runs from reset until load_done rises
+  assign fuse_loading = !repair_done;
+
   sw_fuse_ctrl #(
       .CFG       (CFG),
       .fuse_req_t(fuse_req_t),
@@ -513,7 +516,6 @@ module sw_psn #(
       .cfg_req         (cfg_req),
       .cfg_rsp         (fuse_cfg_rsp),
       .transparent_busy(|group_transparent),
-      .load_busy       (fuse_loading),
       .load_done       (repair_done),
       .load_fail       (repair_fail),
       .irq             (fuse_irq)

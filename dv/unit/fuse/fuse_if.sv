@@ -26,7 +26,6 @@ interface fuse_if #(
   logic                [ GROUPS-1:0][        1:0] col_elem;
   logic                [ GROUPS-1:0][ ADDR_W-1:0] col_addr;
   logic                                           transparent_busy;
-  logic                                           load_busy;
   logic                                           load_done;
   logic                                           load_fail;
   logic                                           irq;

@@ -53,7 +53,6 @@ module tb_fuse;
       .cfg_req         (vif.cfg_req),
       .cfg_rsp         (vif.cfg_rsp),
       .transparent_busy(vif.transparent_busy),
-      .load_busy       (vif.load_busy),
       .load_done       (vif.load_done),
       .load_fail       (vif.load_fail),
       .irq             (vif.irq)
@@ -91,18 +90,6 @@ module tb_fuse;
     vif.status_now[ST_FALLBACK]     = |u_dut.u_regs.load_info[23:16];
     vif.status_now[15:8]            = u_dut.u_regs.next_free;
     vif.program_info_now            = u_dut.u_regs.program_info;
-  end
-
-  // --------------------------------------------------------------------------
-  // Load flag
-  // --------------------------------------------------------------------------
-
-  // load_busy covers every cycle in which load_done is low, the power-up load
-  // included.
-  always @(posedge clk) begin
-    if (vif.rst_n && !vif.load_done && !vif.load_busy) begin
-      $fatal(1, "load_busy low while load_done is low");
-    end
   end
 
   // --------------------------------------------------------------------------

@@ -34,7 +34,7 @@ package tb_fuse_pkg;
   localparam logic [19:0] R_ERRORS = SW_BASE_FUSE + 20'h010;
   localparam logic [19:0] R_LOAD_INFO = SW_BASE_FUSE + 20'h014;
   localparam logic [19:0] R_PROGRAM_INFO = SW_BASE_FUSE + 20'h018;
-  localparam logic [19:0] R_REFUSED = SW_BASE_FUSE + 20'h01C;
+  localparam logic [19:0] R_LOAD_REFUSED = SW_BASE_FUSE + 20'h01C;
   localparam logic [19:0] R_IMAGE_INDEX = SW_BASE_FUSE + 20'h020;
   localparam logic [19:0] R_IMAGE_LOW = SW_BASE_FUSE + 20'h024;
   localparam logic [19:0] R_IMAGE_HIGH = SW_BASE_FUSE + 20'h028;
@@ -1296,8 +1296,8 @@ package tb_fuse_pkg;
     // ------------------------------------------------------------------------
 
     // While a group runs a transparent test, a LOAD is refused with an error,
-    // starts nothing and is counted in REFUSED, which only rst_n clears. A
-    // programming run and a raw read stay allowed.
+    // starts nothing and is counted in LOAD_REFUSED, which only rst_n clears.
+    // A programming run and a raw read stay allowed.
     task test_transparent_refusal();
       image_builder        image;
       rec_t                first       [$];
@@ -1313,25 +1313,25 @@ package tb_fuse_pkg;
       void'(image.add(first));
       image.install();
       load_and_check("before the test", expect_load);
-      read_reg(R_REFUSED, value);
-      check(value == 0, $sformatf("REFUSED %0d after reset", value));
+      read_reg(R_LOAD_REFUSED, value);
+      check(value == 0, $sformatf("LOAD_REFUSED %0d after reset", value));
 
       vif.transparent_busy = 1'b1;
       received             = chains.received;
       write_reg(R_CTRL, 32'h1, err);
       check(err, "LOAD accepted during a transparent test");
       repeat (4) @(posedge vif.clk);
-      check(!vif.load_busy && vif.load_done, "refused LOAD started a load");
+      check(!vif.status_now[ST_BUSY] && vif.load_done, "refused LOAD started a load");
       read_reg(R_STATUS, status);
       check(!status[ST_BUSY] && status[ST_LOAD_DONE], $sformatf(
             "STATUS 0x%08h after a refused LOAD", status));
       write_reg(R_CTRL, 32'h3, err);
       check(err, "LOAD with PROGRAM accepted during a transparent test");
-      read_reg(R_REFUSED, value);
-      check(value == 2, $sformatf("REFUSED %0d after two refused loads, not 2", value));
+      read_reg(R_LOAD_REFUSED, value);
+      check(value == 2, $sformatf("LOAD_REFUSED %0d after two refused loads, not 2", value));
       check(chains.received == received, "a refused LOAD sent records");
-      write_reg(R_REFUSED, 0, err);
-      check(err, "write to REFUSED accepted");
+      write_reg(R_LOAD_REFUSED, 0, err);
+      check(err, "write to LOAD_REFUSED accepted");
 
       random_records(3, second);
       foreach (second[k]) chains.enable(second[k]);
@@ -1346,15 +1346,15 @@ package tb_fuse_pkg;
 
       // The counter saturates
       for (int k = 0; k < 260; k++) write_reg(R_CTRL, 32'h1, err);
-      read_reg(R_REFUSED, value);
-      check(value == 255, $sformatf("REFUSED %0d after 262 refused loads, not 255", value));
+      read_reg(R_LOAD_REFUSED, value);
+      check(value == 255, $sformatf("LOAD_REFUSED %0d after 262 refused loads, not 255", value));
 
       vif.transparent_busy = 1'b0;
       chains.clear();
       write_reg(R_CTRL, 32'h1, err);
       check(!err, "LOAD refused after the transparent test");
-      repeat (2) @(posedge vif.clk);
-      check(vif.load_busy, "load_busy low while the load runs");
+      repeat (4) @(posedge vif.clk);
+      check(vif.status_now[ST_BUSY] && !vif.load_done, "no load after an accepted LOAD");
       wait_idle();
       expect_load = new();
       expect_load.from_model();
@@ -1362,11 +1362,11 @@ package tb_fuse_pkg;
       foreach (second[k]) begin
         check(chains.enabled[second[k].mem*4+second[k].elem], "spare programmed in the test lost");
       end
-      read_reg(R_REFUSED, value);
-      check(value == 255, $sformatf("REFUSED %0d after a load, not kept at 255", value));
+      read_reg(R_LOAD_REFUSED, value);
+      check(value == 255, $sformatf("LOAD_REFUSED %0d after a load, not kept at 255", value));
       load_and_check("after reset", expect_load);
-      read_reg(R_REFUSED, value);
-      check(value == 0, $sformatf("REFUSED %0d after reset", value));
+      read_reg(R_LOAD_REFUSED, value);
+      check(value == 0, $sformatf("LOAD_REFUSED %0d after reset", value));
       end_test();
     endtask
 

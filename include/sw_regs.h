@@ -272,8 +272,19 @@
 #define SW_BIST_STATUS_PHASE_SHIFT  16u
 #define SW_BIST_STATUS_PHASE_MASK   0x000F0000u
 
-/* STATUS.PHASE of a transparent run */
+/* STATUS.PHASE */
 #define SW_BIST_PHASE_IDLE          0u
+#define SW_BIST_PHASE_SELECT        1u
+#define SW_BIST_PHASE_SETUP         2u
+#define SW_BIST_PHASE_SPARE         3u
+#define SW_BIST_PHASE_BIRA_START    4u
+#define SW_BIST_PHASE_MAIN          5u
+#define SW_BIST_PHASE_ANALYZE       6u
+#define SW_BIST_PHASE_REPAIR        7u
+#define SW_BIST_PHASE_CHAIN_WAIT    8u
+#define SW_BIST_PHASE_VERIFY        9u
+#define SW_BIST_PHASE_RECORD        10u
+#define SW_BIST_PHASE_FINISH        11u
 #define SW_BIST_PHASE_HOLD_WAIT     12u
 #define SW_BIST_PHASE_PREDICT       13u
 #define SW_BIST_PHASE_TEST          14u

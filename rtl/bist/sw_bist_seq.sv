@@ -1,5 +1,5 @@
 // ============================================================================
-// sw_bist_seq.sv : March operation pipeline with repeat-to-confirm
+// sw_bist_seq.sv : March pipeline, repeat-to-confirm and transparent phases
 // ============================================================================
 
 module sw_bist_seq

@@ -44,14 +44,15 @@ module sw_bist_walk
     output logic                                 elem_inv
 );
 
-  localparam int unsigned SLOTS = 7;
+  // Seven slots at most, and an eighth so that every value of op reads one
+  localparam int unsigned SLOTS = 8;
 
   position_t start_pos;
   position_t restart_pos;
   position_t next_pos;
 
   // --------------------------------------------------------------------------
-  // Element decode
+  // Backgrounds and first position
   // --------------------------------------------------------------------------
 
   function automatic logic [BG_W-1:0] lowest_bg(logic [3:0] bgs);

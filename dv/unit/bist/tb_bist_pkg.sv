@@ -1643,6 +1643,89 @@ package tb_bist_pkg;
     endtask
 
     // ------------------------------------------------------------------------
+    // Register refusals around a transparent run
+    // ------------------------------------------------------------------------
+
+    // A transparent START is refused while a fuse load runs or while the chain
+    // carries a record, and every write but ABORT is refused while the run
+    // goes on. A destructive START is not affected by the fuse load.
+    task automatic transparent_refusals();
+      logic [31:0] value;
+      int          expected [int];
+      int          starts;
+      int          aborts;
+      bit          ok;
+      pick_memories(1);
+      default_program();
+      backgrounds = 4'b0001;
+      load_setup();
+      starts = vif.start_count;
+
+      vif.fuse_loading = 1'b1;
+      start_transparent(1);
+      read(R_STATUS, value);
+      check(!value[0] && vif.start_count == starts, "transparent START taken during a fuse load");
+      vif.fuse_loading = 1'b0;
+
+      // The fuse writer keeps the chain busy while the START is decoded
+      fork
+        repeat (8) fuse_record(MEMS - 1, 1, 0, 0);
+        begin
+          clock(3);
+          start_transparent(1);
+        end
+      join
+      settle_chain();
+      read(R_STATUS, value);
+      check(!value[0] && vif.start_count == starts,
+            "transparent START taken while the chain is busy");
+
+      // Refused writes while the run goes on, which still passes
+      expected.delete();
+      for (int m = 0; m < MEMS; m++) if (select[m]) expected[m] = CODE_PASS;
+      aborts = vif.abort_count;
+      fork
+        transparent_run(expected, -1, "refused writes during the run:");
+        begin
+          // The START write of the run ends on the bus first
+          wait (vif.transparent_busy);
+          clock(4);
+          vif.fuse_loading = 1'b1;
+          write(R_PROGRAM, 32'h0, 1);
+          write(R_MEM_SELECT, 32'h0, 1);
+          write(R_HOLD_LIMIT, 32'h10, 1);
+          write(R_REPAIR_WRITE, 32'h0000_0400, 1);
+          write(R_CTRL, 32'h5, 1);
+          write(R_CTRL, 32'h1, 1);
+          write(R_CTRL, 32'h4, 1);
+          write(R_CTRL, 32'h3, 1);
+          write(R_CTRL, 32'h7, 1);
+          read(R_CTRL, value);
+          check(value[2] && value[1:0] == 0, $sformatf("CTRL 0x%08h during the run", value));
+          read(R_HOLD_LIMIT, value);
+          check(value == 32'd1024, $sformatf("HOLD_LIMIT 0x%08h during the run", value));
+          check(vif.transparent_busy, "run ended during the refused writes");
+          vif.fuse_loading = 1'b0;
+        end
+      join
+      check(vif.abort_count == aborts, "abort pulse from a refused write");
+      check(vif.start_count == starts + 1, "start pulses of the accepted START");
+
+      // A destructive START during a fuse load runs, and one ABORT ends it
+      vif.fuse_loading = 1'b1;
+      start_run();
+      vif.fuse_loading = 1'b0;
+      read(R_STATUS, value);
+      check(value[0] && !value[3], $sformatf("destructive START during a fuse load: STATUS 0x%08h",
+                                             value));
+      write_abort();
+      wait_done(ok);
+      check(vif.abort_count == aborts + 1, "one ABORT gave no single abort pulse");
+      read(R_STATUS, value);
+      check(value[4], $sformatf("STATUS 0x%08h after the abort", value));
+    endtask
+
+    // ------------------------------------------------------------------------
     // Sequence
     // ------------------------------------------------------------------------
 
@@ -1697,6 +1780,7 @@ package tb_bist_pkg;
       destructive_abort();
       clear_repairs();
       scenario(0, all_kinds, 2);
+      transparent_refusals();
 
       $display(
           "runs %0d, codes clean %0d repaired %0d unrepairable %0d verify-fail %0d, memories with intermittent fails %0d",

@@ -30,6 +30,7 @@ module sw_fuse_ctrl #(
     input  logic      [ GROUPS-1:0][ ADDR_W-1:0] col_addr,
     input  cfg_req_t                             cfg_req,
     output cfg_rsp_t                             cfg_rsp,
+    input  logic                                 transparent_busy,
     output logic                                 load_done,
     output logic                                 load_fail,
     output logic                                 irq
@@ -432,6 +433,7 @@ module sw_fuse_ctrl #(
       .image_start(image_start),
       .image_index(image_index),
       .busy(busy),
+      .transparent_busy(transparent_busy),
       .load_done(load_done),
       .load_fail(load_fail),
       .program_done(program_done),

@@ -31,6 +31,24 @@ interface bist_if #(
   logic            [SW_MEM_ROW_W-1:0] col_addr;
   sw_repair_t      [        MEMS-1:0] repair;
   sw_repair_t      [        MEMS-1:0] programmed;
+  logic                               fuse_loading;
+  logic                               transparent_busy;
+  logic                               transparent;
+  logic            [            15:0] hold_limit;
+  int                                 abort_count;
+  int                                 start_count;
   longint unsigned                    cycle;
+
+  // Functional owner of each memory and what the testbench saw of its hold
+  int                                 owner_mode        [MEMS];
+  int                                 owner_delay;
+  int                                 owner_drop_after;
+  int                                 intact_count      [MEMS];
+  int                                 hold_count        [MEMS];
+  longint                             first_request     [MEMS];
+  longint                             last_request      [MEMS];
+  int                                 request_count     [MEMS];
+  int                                 write_count       [MEMS];
+  int                                 hole_count        [MEMS];
 
 endinterface

@@ -210,6 +210,23 @@ module tb_psn;
       if (!env.tap_driven && tap_pins.tdo_en !== 1'b0)
         env.log.error("tdo_en high while the TAP is held in Test-Logic-Reset");
     end
+    if (env != null && !done)
+      while (sw_mem_fault_pkg::mem_owner::problems.size() > 0)
+        env.log.error({"owner of ", sw_mem_fault_pkg::mem_owner::problems.pop_front()});
+  end
+
+  // --------------------------------------------------------------------------
+  // Hold handshake
+  // --------------------------------------------------------------------------
+
+  // One memory of a group at a time holds hold high
+  for (genvar g = 0; g < GROUPS; g++) begin : g_hold_check
+    logic [SW_CFG.mems_per_group-1:0] holds;
+    for (genvar i = 0; i < SW_CFG.mems_per_group; i++) begin : g_member
+      assign holds[i] = mem_req[g*SW_CFG.mems_per_group+i].hold;
+    end
+    a_one_hold :
+    assert property (@(posedge clk) disable iff (!bus.rst_n) $onehot0(holds));
   end
 
 endmodule

@@ -22,6 +22,7 @@ package sw_tb_pkg;
   `include "tb_env.svh"
   `include "tb_src.svh"
   `include "tb_mem_model.svh"
+  `include "tb_transparent_model.svh"
   `include "tb_knobs.svh"
   `include "tb_test_base.svh"
 
@@ -30,6 +31,7 @@ package sw_tb_pkg;
   `include "tb_tap_tests.svh"
   `include "tb_src_tests.svh"
   `include "tb_mem_tests.svh"
+  `include "tb_transparent_tests.svh"
   `include "tb_fuse_tests.svh"
   `include "tb_guard_tests.svh"
   `include "tb_resp_tests.svh"

@@ -34,6 +34,14 @@ class tb_test_registry;
         return group;
       end
 
+      "transparent_keep", "transparent_programs", "transparent_read_first",
+      "transparent_faults", "transparent_abort", "transparent_hold", "transparent_intact",
+      "transparent_conflicts", "transparent_geometry", "transparent_cycles",
+      "destructive_abort", "infield_campaign": begin
+        tb_transparent_tests group = new(env);
+        return group;
+      end
+
       "fuse_clean", "fuse_single_errors", "fuse_double_one_copy", "fuse_double_both",
       "fuse_blank", "fuse_zero_record", "fuse_weak_bits", "fuse_program_cut", "fuse_merge",
       "fuse_program_again", "fuse_load_reset", "fuse_header_noise", "powerup": begin

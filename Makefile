@@ -90,7 +90,7 @@ FORMAT_FILES   = $(FORMAT_SOURCES) $(sort $(addprefix rtl/,$(shell sed -n \
   's/^[[:space:]]*`include[[:space:]]*"\([^"]*\)".*/\1/p' $(FORMAT_SOURCES))))
 
 .PHONY: help versions lint test elab synth synth-unit coverage formal mutants model \
-        pnr efficiency campaign powerup mem-campaign gate equiv equiv-units \
+        pnr efficiency campaign powerup mem-campaign infield-campaign gate equiv equiv-units \
         clean check-pdk check-tools check-tests run-selected run-times run-times-list FORCE
 
 help:
@@ -104,6 +104,7 @@ help:
 	@echo "  campaign    run the bit-error campaign on the large build"
 	@echo "  powerup     run the full-image power-up repair test on the large build"
 	@echo "  mem-campaign run the memory repair campaign on the small build"
+	@echo "  infield-campaign run the transparent and destructive March tests over random maps (INFIELD_MAPS)"
 	@echo "  model       run the Murphi models in dv/murphi"
 	@echo "  bira-rate   run the redundancy analysis repair-rate campaign"
 	@echo "  coverage    line, branch and cover point coverage in Verilator"
@@ -443,6 +444,24 @@ mem-campaign: check-tests
 	$(MAKE) --no-print-directory -O -j$(JOBS) RUNS_MK=$(TEST_DIR)/runs.mk \
 	  SELECT_NAME=mem_campaign SELECT_BUILD=small SIM_THREADS= run-selected
 	@$(call summary,MEM_REPAIR_RATE,mem_campaign,small)
+
+# The campaign is not in $(TEST_LIST), so make test leaves it out. Its
+# figure line is printed and is not judged, and the run fails on a test
+# error, such as a fault-free memory that fails or loses a word.
+INFIELD_MAPS     ?= 400
+INFIELD_WATCHDOG ?= 40000000
+INFIELD_TIMEOUT  ?= 3600
+INFIELD_LOG       = $(TEST_DIR)/infield_campaign_small_1.log
+
+infield-campaign: FORCE
+	@mkdir -p $(TEST_DIR)
+	@rm -f $(INFIELD_LOG)
+	SECONDS=0; \
+	timeout $(INFIELD_TIMEOUT) $(call sim_run,$(call rtl_list,small) $(TB_LIST),$(TB_TOP),1,$(TOP),+TEST=infield_campaign +seed=1 +MAPS=$(INFIELD_MAPS) +WATCHDOG=$(INFIELD_WATCHDOG)) \
+	  > $(INFIELD_LOG) 2>&1; rc=$$?; echo "infield_campaign small 1: exit $$rc, $$SECONDS s"; \
+	grep '^INFIELD_DETECTION:' $(INFIELD_LOG) || { echo "no INFIELD_DETECTION line in $(INFIELD_LOG)"; exit 1; }; \
+	grep -q '^TEST PASSED infield_campaign$$' $(INFIELD_LOG) && [ $$rc = 0 ] \
+	  || { grep -m 5 'ERROR' $(INFIELD_LOG); echo "infield_campaign failed, see $(INFIELD_LOG)"; exit 1; }
 
 # Rewrites $(RUN_TIMES) from the time files of make test and make coverage
 # in $(BUILD), so that a fresh checkout also starts its longest runs first.

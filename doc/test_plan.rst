@@ -131,6 +131,9 @@ The table lists the base class and the groups.
        switch and hold
    * - ``tb_mem_tests``
      - Memory test, repair and the memory repair campaign
+   * - ``tb_transparent_tests``
+     - Transparent in-field March test, ABORT in both modes and the in-field
+       campaign, on the steps of ``tb_mem_tests``
    * - ``tb_fuse_tests``
      - Fuse load, error correction, programming, merge and power-up repair
    * - ``tb_guard_tests``
@@ -277,6 +280,12 @@ Interface Specification.
        ``mem_soft_repair``, ``mem_reset``, ``mem_campaign``
      - ``bist``, ``chain``, ``ram``
      - ``c_bist_run_done`` and the testbench points of section 2.1
+   * - Transparent March test (3.6, 18.8 to 18.12)
+     - ``transparent_*`` and ``destructive_abort`` (section 2.8)
+     - ``bist``
+     - ``c_tp_pass``, ``c_tp_fail``, ``c_tp_hold_timeout``,
+       ``c_tp_hold_lost``, ``c_tp_aborted``, ``c_tp_wait_ack_low``,
+       ``c_tp_wait_ack_high``, ``c_tp_abort_*``
    * - Fuse controller and power-up load (19)
      - ``fuse_*`` and ``powerup`` (section 2.1), ``mem_smoke``, and every
        test, as each reset release loads the image
@@ -1221,6 +1230,148 @@ run failed with egress payload, CRC and fail log mismatches against the
 model (41 errors), where the compression tests that do not switch banks
 with shifts in flight pass on such a fault.
 
+2.8 Transparent March Test
+--------------------------
+
+The transparent run is checked at the top level against the reference model
+``tb_transparent_model`` (``dv/tb/tb_transparent_model.svh``), which is
+written from section 18.8 of the Interface Specification. At the start of
+every test the model runs the worked example of section 18.8.9 and must give
+its streams, write data, signatures and restored contents.
+
+Each memory of the testbench has a functional owner in ``sw_mem_model``. The
+owner reads and writes random data through a port of its own while
+``hold_ack`` is low, and keeps what it wrote. It raises ``hold_ack`` a random
+number of cycles after ``hold`` rises and drops it a random number of cycles
+after ``hold`` falls. A test can make it stall (``hold_ack`` never rises),
+keep ``hold_ack`` high after its release, or drop ``hold_ack`` a set number
+of cycles after it rose. The owner logs each turn: the cycles of the
+handshake edges, every test request, the contents as ``hold_ack`` rose and as
+``hold`` fell, and ``intact``. It checks the rules of section 18.8.1 at its
+port, listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Check
+     - Rule
+   * - Meeting
+     - A functional access and a test access never meet on one memory
+       (concurrent assertion)
+   * - Test request
+     - Only in a cycle after one with ``hold_ack`` high
+   * - ``hold`` rising
+     - Only after a cycle with ``hold_ack`` low
+   * - ``intact``
+     - Only in the first cycle with ``hold`` low. Where it is high on a
+       memory without faults, every word holds what the owner had
+   * - Functional reads
+     - On a memory without faults, every read returns what the owner holds
+   * - One turn
+     - At most one memory of a group has ``hold`` high
+
+From the contents as ``hold_ack`` rose, the model predicts the whole request
+stream of the turn (address, read or write, write data, and the cycle of
+each request from its phase's first request), both signatures, the result,
+``intact`` and every word and read count as ``hold`` fell. A turn cut short
+is predicted from the rule of its ending: HOLD_LOST from the cycle in which
+``hold_ack`` fell, an abort before the test phase from t_A, and an abort in
+the test phase from the element instance due in t_A + 1. t_A is measured
+once, at the first abort whose end shows at the memory port, as a fixed
+number of cycles after PSEL of the ABORT write rises, and every later abort
+must match it. The phase lengths must equal N_P and N_T of section 18.8.4,
+and the turn's events must fall in the ranges of section 18.8.5. After every
+run the test compares RESULT, STATUS, TSUMMARY, SUMMARY, FAILS,
+INTERMITTENTS, SIG_PREDICT, SIG_TEST, CTRL and IRQ_STATUS of each group, and
+the repair ports, with the model. It then reads every word of each tested
+memory through the owner's port, which must return what the owner holds or,
+on a faulty memory, what the model's copy reads.
+
+The faults are those of section 2.1, placed by the fault functions of the
+memory model. Most runs use memories of 128 rows by 2 column groups, which
+are geometry class 3 (``CFG.geom_rows[3]``). Every test runs on both builds
+with seed 1. The table lists the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Content
+   * - ``transparent_keep``
+     - March C- on three memories per group with owner traffic, and a
+       neighbour outside the run with traffic of its own. Every word is read
+       back through the owner
+   * - ``transparent_programs``
+     - March C- and random programs (reads expecting any datum, write-only
+       and read-only elements, both orders) over each background alone and
+       all four together
+   * - ``transparent_read_first``
+     - A program that starts with a read over the solid and checkerboard
+       backgrounds, and one whose read expects the inverse of the last
+       write, each keeping every word (RT-1)
+   * - ``transparent_faults``
+     - Stuck-at, transition, coupling and intermittent faults in main cells
+       and in enabled spares. Stuck-at and transition faults must give FAIL,
+       the others the result that the model predicts
+   * - ``transparent_abort``
+     - ABORT in the prediction phase, in each hold wait, in the last cycle
+       of the limit, in the test phase, at an element boundary and in the
+       cycle before the first test request, with the memory after it left
+       untested
+   * - ``transparent_hold``
+     - An owner that stalls, one that keeps ``hold_ack`` high after its
+       release (HOLD_TIMEOUT without ``hold`` in the next run), one that
+       drops it early, ``hold_ack`` rising in the last cycle of the limit
+       and one cycle later, and a HOLD_LIMIT below the floor (RT-3)
+   * - ``transparent_intact``
+     - ``intact`` after PASS, FAIL, HOLD_TIMEOUT with ``hold`` risen and
+       HOLD_LOST in one run, a ``trst_n`` pulse during a run, and ``rst_n``
+       in mid-test with ``intact`` low, the repair ports cleared and the
+       registers at reset (RT-2)
+   * - ``transparent_conflicts``
+     - A fuse LOAD refused during a run and counted in LOAD_REFUSED, the
+       writes refused while busy, START with ABORT, a transparent START
+       refused during a load and while a REPAIR_WRITE record travels down
+       the chain
+   * - ``transparent_geometry``
+     - One memory of each geometry class in one group, and two runs back to
+       back on one memory
+   * - ``transparent_cycles``
+     - Four backgrounds with a write-only element in mid-program (RT-5). On
+       the large build (``+LARGEST``) also the 512 x 8 memory under the
+       reset program, whose phases must last 20,480 and 53,248 cycles
+   * - ``destructive_abort``
+     - ABORT in the spare test of the second memory of a destructive run.
+       The test request stream stops at t_A, DONE is set within 40 cycles,
+       the first memory's result and records stand, the aborted memory
+       reads ABORTED and the third memory 0. An ABORT while idle aborts
+       nothing, and the next run is checked in full
+
+``make infield-campaign`` runs ``infield_campaign`` on the small build. Each
+round draws fault maps of every kind of section 2.1, clean maps included,
+for four memories per group, runs the transparent test with full checks
+and then the destructive test of section 2.1 on the same maps. It prints
+the line ``INFIELD_DETECTION:`` with the share of faulty maps that each run
+finds, and fails when a fault-free memory fails or loses a word. The share
+is a figure, not a pass mark, because the requirements set no detection
+target. ``INFIELD_MAPS`` sets the number of maps (400).
+
+The tests count the testbench cover points below and fail when one they
+require was not hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Point
+     - Required by
+   * - Results PASS, FAIL, HOLD_TIMEOUT, HOLD_LOST and ABORTED
+     - ``transparent_hold`` (PASS, HOLD_TIMEOUT, HOLD_LOST),
+       ``transparent_intact`` (the first four), ``transparent_faults``
+       (FAIL), ``transparent_abort`` (PASS, ABORTED)
+
 3 Cover Points
 ==============
 
@@ -1341,6 +1492,23 @@ table lists the points.
      - The power-up load of the repair image ends (``repair_done`` rises)
    * - ``c_bist_run_done``
      - A BIST group ends a run
+   * - ``c_tp_pass``, ``c_tp_fail``, ``c_tp_hold_timeout``,
+       ``c_tp_hold_lost``, ``c_tp_aborted``
+     - A memory's RESULT holds PASS, FAIL, HOLD_TIMEOUT, HOLD_LOST or
+       ABORTED
+   * - ``c_tp_wait_ack_low``
+     - A transparent turn waits with ``hold`` low for ``hold_ack`` to fall
+   * - ``c_tp_wait_ack_high``
+     - A transparent turn waits with ``hold`` high for ``hold_ack`` to rise
+   * - ``c_tp_abort_wait_low``, ``c_tp_abort_wait_high``
+     - ABORT takes effect in the wait for ``hold_ack`` low or high
+   * - ``c_tp_abort_predict``
+     - ABORT takes effect in the prediction phase
+   * - ``c_tp_abort_test``
+     - ABORT takes effect in the test phase
+   * - ``c_tp_abort_boundary``
+     - ABORT takes effect in the test phase while the memory's request is at
+       its first or last address, where an element instance starts or ends
    * - ``c_shift_stream``
      - A node shifts in stream mode
    * - ``c_shift_compare``
@@ -1360,6 +1528,10 @@ table lists the points.
        models hold two states, so this point is listed as not reachable
        there (``dv/coverage/known_unhit``), and ``compress_xmask_join``
        checks the case in the four-state simulator
+
+The transparent points read the ports of each group's register block
+(``abort``, ``phase``, ``current_mem``, ``run_transparent`` and
+``mem_result``) and the memory ports of ``sw_psn``.
 
 The three cases of the pin give-up that the test plan names for cover
 points (a cut inside a delivered frame, a cut with only part of a sync word

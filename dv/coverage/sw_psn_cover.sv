@@ -9,13 +9,16 @@ module sw_psn_cover #(
     input logic rst_n,
     input logic tck,
     input logic trst_n,
-    input logic repair_done
+    input logic repair_done,
+    input sw_pkg::sw_mem_req_t [CFG.num_mems-1:0] mem_req,
+    input sw_pkg::sw_mem_rsp_t [CFG.num_mems-1:0] mem_rsp
 );
 
   localparam int unsigned NODES = CFG.num_nodes;
   localparam int unsigned CHAINS = CFG.max_chains;
   localparam int unsigned GROUPS = CFG.num_groups;
   localparam int unsigned MAILBOXES = 1 + CFG.num_nodes + CFG.num_groups;
+  localparam int unsigned MEMBERS = CFG.mems_per_group;
 
   // The names below reach into sw_psn from the bound instance, so no
   // generate block here may share a name with one of sw_psn.
@@ -57,6 +60,64 @@ module sw_psn_cover #(
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_cover_group
     assign bist_done[g] = g_group[g].u_bist_group.done_irq;
+  end
+
+  // --------------------------------------------------------------------------
+  // Transparent runs, from the group registers and the memory ports
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned PHASE_HOLD_WAIT = 12;
+  localparam int unsigned PHASE_PREDICT = 13;
+  localparam int unsigned PHASE_TEST = 14;
+
+  logic [GROUPS-1:0]      tp_abort_wait_low;
+  logic [GROUPS-1:0]      tp_abort_wait_high;
+  logic [GROUPS-1:0]      tp_abort_predict;
+  logic [GROUPS-1:0]      tp_abort_test;
+  logic [GROUPS-1:0]      tp_abort_boundary;
+  logic [GROUPS-1:0]      tp_wait_low;
+  logic [GROUPS-1:0]      tp_wait_high;
+  logic [GROUPS-1:0][9:0] tp_result;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_cover_transparent
+    logic       abort;
+    logic       waiting;
+    logic       hold;
+    logic       hold_ack;
+    logic       corner;
+    int unsigned memory;
+    int unsigned rows;
+    int unsigned cols;
+
+    assign abort = g_group[g].u_bist_group.u_regs.abort;
+    assign waiting = g_group[g].u_bist_group.u_regs.run_transparent &&
+        g_group[g].u_bist_group.u_regs.phase == 4'(PHASE_HOLD_WAIT);
+    assign memory = g * MEMBERS + int'(g_group[g].u_bist_group.u_regs.current_mem);
+    assign hold = mem_req[memory].hold;
+    assign hold_ack = mem_rsp[memory].hold_ack;
+    assign rows = int'(CFG.geom_rows[memory%4]);
+    assign cols = int'(CFG.geom_cols[memory%4]);
+
+    // The first or the last address of a memory, where an element starts or ends
+    assign corner = mem_req[memory].en && ((mem_req[memory].row == '0 && mem_req[memory].col == '0) ||
+        (int'(mem_req[memory].row) == rows - 1 && int'(mem_req[memory].col) == cols - 1));
+
+    assign tp_wait_low[g] = waiting && !hold && hold_ack;
+    assign tp_wait_high[g] = waiting && hold && !hold_ack;
+    assign tp_abort_wait_low[g] = abort && tp_wait_low[g];
+    assign tp_abort_wait_high[g] = abort && tp_wait_high[g];
+    assign tp_abort_predict[g] = abort && g_group[g].u_bist_group.u_regs.phase == 4'(PHASE_PREDICT);
+    assign tp_abort_test[g] = abort && g_group[g].u_bist_group.u_regs.phase == 4'(PHASE_TEST);
+    assign tp_abort_boundary[g] = tp_abort_test[g] && corner;
+
+    for (genvar code = 5; code <= 9; code++) begin : g_code
+      logic [MEMBERS-1:0] holds_code;
+      for (genvar i = 0; i < MEMBERS; i++) begin : g_member
+        assign holds_code[i] = g_group[g].u_bist_group.u_regs.mem_result[i][3:0] == 4'(code);
+      end
+      assign tp_result[g][code] = |holds_code;
+    end
+    assign tp_result[g][4:0] = '0;
   end
 
   // --------------------------------------------------------------------------
@@ -350,6 +411,46 @@ module sw_psn_cover #(
 
   c_bist_run_done :
   cover property (@(posedge clk) disable iff (!rst_n) |bist_done);
+
+  // --------------------------------------------------------------------------
+  // Transparent March test
+  // --------------------------------------------------------------------------
+
+  c_tp_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) |(tp_result & {GROUPS{10'h020}}));
+
+  c_tp_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) |(tp_result & {GROUPS{10'h040}}));
+
+  c_tp_hold_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) |(tp_result & {GROUPS{10'h080}}));
+
+  c_tp_hold_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) |(tp_result & {GROUPS{10'h100}}));
+
+  c_tp_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) |(tp_result & {GROUPS{10'h200}}));
+
+  c_tp_wait_ack_low :
+  cover property (@(posedge clk) disable iff (!rst_n) |tp_wait_low);
+
+  c_tp_wait_ack_high :
+  cover property (@(posedge clk) disable iff (!rst_n) |tp_wait_high);
+
+  c_tp_abort_wait_low :
+  cover property (@(posedge clk) disable iff (!rst_n) |tp_abort_wait_low);
+
+  c_tp_abort_wait_high :
+  cover property (@(posedge clk) disable iff (!rst_n) |tp_abort_wait_high);
+
+  c_tp_abort_predict :
+  cover property (@(posedge clk) disable iff (!rst_n) |tp_abort_predict);
+
+  c_tp_abort_test :
+  cover property (@(posedge clk) disable iff (!rst_n) |tp_abort_test);
+
+  c_tp_abort_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) |tp_abort_boundary);
 
 endmodule
 

@@ -1350,9 +1350,10 @@ with seed 1. The table lists the tests.
        nothing, and the next run is checked in full
 
 ``make infield-campaign`` runs ``infield_campaign`` on the small build. Each
-round draws fault maps of every kind of section 2.1, clean maps included,
-for four memories per group, runs the transparent test with full checks
-and then the destructive test of section 2.1 on the same maps. It prints
+round draws a fault map for four memories per group, a quarter of them clean
+and the rest of the other kinds of section 2.1. It runs the transparent test
+with full checks and then the destructive test of section 2.1 on the same
+maps. It prints
 the line ``INFIELD_DETECTION:`` with the share of faulty maps that each run
 finds, and fails when a fault-free memory fails or loses a word. The share
 is a figure, not a pass mark, because the requirements set no detection

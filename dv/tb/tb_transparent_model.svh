@@ -217,6 +217,13 @@ class tb_transparent_model;
     return longint'(rows) * cols * per_address;
   endfunction
 
+  // Requests of both phases of a full run
+  function longint request_count();
+    longint per_address = restore ? 3 : 0;
+    foreach (elements[i]) per_address += reads_of(elements[i]) + elements[i].count + elements[i].added_read;
+    return longint'(rows) * cols * per_address;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Data
   // --------------------------------------------------------------------------

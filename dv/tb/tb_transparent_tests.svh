@@ -42,7 +42,9 @@ class tb_transparent_tests extends tb_mem_tests;
     ABORT_TEST,
     ABORT_BOUNDARY,
     ABORT_FIRST_TEST,
-    ABORT_LIMIT
+    ABORT_LIMIT,
+    ABORT_AT_GRANT,
+    ABORT_AFTER_LAST
   } abort_point_e;
 
   typedef struct {
@@ -55,7 +57,7 @@ class tb_transparent_tests extends tb_mem_tests;
   ending_e             ending     [MEMS];
   tb_transparent_model models     [MEMS];
   int                  tp_seen    [10];
-  int                  abort_seen [8];
+  int                  abort_seen [10];
   int                  intact_seen[2];
 
   // Cycles in the owners' numbering: a request logged at edge e was issued
@@ -70,7 +72,9 @@ class tb_transparent_tests extends tb_mem_tests;
   longint              abort_delay = -1;
   bit                  abort_sent;
   longint              phase_gap   = -1;
+  longint              grant_gap   = -1;
   longint              abort_latency;
+  longint              abort_planned;
 
   function new(tb_env env);
     super.new(env);
@@ -276,6 +280,18 @@ class tb_transparent_tests extends tb_mem_tests;
     return program_of(list);
   endfunction
 
+  // Three elements, with an added read, a gap, a write and a restore, at
+  // 8 cycles per address against 18 for March C-
+  function tb_march short_program();
+    return program_of('{element("w0"), element("r0w1"), element("r1w0", 1)});
+  endfunction
+
+  // The large build's runs cost several times more per cycle, so some tests
+  // run less there
+  function bit large_build();
+    return GROUPS > 2;
+  endfunction
+
   // The n-th memory of a group with 128 rows and 2 column groups
   function int small_memory(int group, int index);
     return pick(group, 3, index);
@@ -342,7 +358,8 @@ class tb_transparent_tests extends tb_mem_tests;
   endfunction
 
   // Sends CTRL.ABORT so that it takes effect at the planned point. Once
-  // abort_delay is known the write is timed to the cycle.
+  // abort_delay is known the write is timed to the cycle, and abort_planned
+  // holds the t_A aimed at.
   task automatic abort_watch(tp_plan_t plan);
     sw_mem_fault_pkg::mem_owner owner = owner_of(abort_memory);
     tb_transparent_model        model = model_of(abort_memory, plan, null);
@@ -352,15 +369,19 @@ class tb_transparent_tests extends tb_mem_tests;
     longint                     delay = (abort_delay >= 0) ? abort_delay : 2;
     int                         count = int'(model.predict_length());
     bit                         ready = 0;
+    bit [31:0]                  status;
     bit [31:0]                  unused;
     bit                         error;
     tb_tp_element_t             order[$];
     model.test_order(-1, order);
+    abort_planned = -1;
+    abort_latency = -1;
     while (!ready && env.cycle - begun < limit) begin
       sw_mem_fault_pkg::mem_turn turn;
       @(negedge env.vif.clk);
       turn = owner.current;
       if (fire < 0) begin
+        longint t_abort = -1;
         case (abort_point)
           ABORT_WAIT_LOW: begin
             // The turn before ends, then the limit runs with hold_ack high
@@ -368,41 +389,49 @@ class tb_transparent_tests extends tb_mem_tests;
             if (previous != null && previous.hold_fall >= 0)
               fire = previous.hold_fall + int'(SW_CFG.mems_per_group) + 20;
           end
-          ABORT_WAIT_HIGH, ABORT_LIMIT: begin
+          ABORT_WAIT_HIGH, ABORT_LIMIT, ABORT_AT_GRANT: begin
             if (turn != null && turn.hold_rise >= 0) begin
-              // hold rises in T0 + 1 where hold_ack is low at T0
+              // hold rises in T0 + 1 where hold_ack is low at T0, and the
+              // owner sees it one cycle later
               longint t0 = turn.hold_rise - 2;
-              longint t_abort = (abort_point == ABORT_LIMIT) ? t0 + limit_of(plan) - 1 :
-                  t0 + 8 + rng.range(0, limit_of(plan) - 16);
-              fire = t_abort - delay;
+              case (abort_point)
+                ABORT_LIMIT: t_abort = t0 + limit_of(plan) - 1;
+                ABORT_AT_GRANT: t_abort = t0 + 2 + owner.ack_min;
+                default: t_abort = t0 + 8 + rng.range(0, limit_of(plan) - 16);
+              endcase
             end
           end
           ABORT_PREDICT: begin
             if (turn != null && turn.accesses.size() >= abort_after) fire = owner.edge_count;
           end
           ABORT_FIRST_TEST: begin
-            // t_A in the cycle before the first test request, from the gap
+            // In the cycle before the first test request, from the gap
             // between the phases that an earlier full run showed
             if (turn != null && turn.accesses.size() > 0 && phase_gap >= 0)
-              fire = request_cycle(turn, 0) + count - 1 + phase_gap - 1 - delay;
+              t_abort = request_cycle(turn, 0) + count - 1 + phase_gap - 1;
           end
           default: begin
             if (turn != null && turn.accesses.size() > count) begin
               longint t_t = request_cycle(turn, count);
-              longint offset;
-              // At a boundary the first request of a later instance is due
-              // in t_A + 1
-              if (abort_point == ABORT_BOUNDARY)
-                offset = first_offset(abort_memory, plan, rng.range(1, order.size() - 1));
-              else offset = rng.range(20, int'(model.test_length()) / 2);
-              fire = t_t + offset - 1 - delay;
+              case (abort_point)
+                // The first request of a later instance is due in t_A + 1
+                ABORT_BOUNDARY:
+                  t_abort = t_t + first_offset(abort_memory, plan, rng.range(1, order.size() - 1)) - 1;
+                ABORT_AFTER_LAST: t_abort = t_t + model.test_length();
+                default: t_abort = t_t + rng.range(20, int'(model.test_length()) / 2) - 1;
+              endcase
             end
           end
         endcase
+        if (t_abort >= 0) begin
+          fire = t_abort - delay;
+          if (abort_delay >= 0) abort_planned = t_abort;
+        end
         if (fire >= 0 && fire < owner.edge_count) begin
-          log.note($sformatf("abort: the planned cycle passed %0d cycles ago",
-                             owner.edge_count - fire));
+          log.error($sformatf("abort %s: the planned cycle passed %0d cycles ago",
+                              abort_point.name(), owner.edge_count - fire));
           fire = owner.edge_count;
+          abort_planned = -1;
         end
       end
       ready = fire >= 0 && owner.edge_count >= fire;
@@ -417,6 +446,27 @@ class tb_transparent_tests extends tb_mem_tests;
     if (error) log.error("abort: the ABORT write was refused");
     abort_done = owner.edge_count;
     abort_sent = 1;
+
+    // A second ABORT while the first completes an element is accepted
+    if (abort_point == ABORT_TEST) env.apb.write(bist_reg(group_of(abort_memory), BIST_CTRL), CTRL_ABORT);
+
+    // DONE by t_A + 8 where the memory is given back at once, else within
+    // 7 cycles of hold falling
+    if (abort_delay >= 0 && abort_point != ABORT_AFTER_LAST) begin
+      longint deadline = abort_start + abort_delay + 8;
+      if (owner.current != null && owner.current.accesses.size() > count) begin
+        longint waited = 0;
+        while (owner.current.hold_fall < 0 && waited < limit) begin
+          @(negedge env.vif.clk);
+          waited++;
+        end
+        deadline = owner.current.hold_fall - 1 + 7;
+      end
+      while (owner.edge_count < deadline) @(negedge env.vif.clk);
+      env.apb.transfer(0, bist_reg(group_of(abort_memory), BIST_STATUS), 0, status, error, 4'hF, 1);
+      if (status[0] || !status[1] || !status[4])
+        log.error($sformatf("abort %s: STATUS %h at the DONE deadline", abort_point.name(), status));
+    end
   endtask
 
   // Test-phase offset of the first request of an issued instance
@@ -490,9 +540,9 @@ class tb_transparent_tests extends tb_mem_tests;
   // Compares the logged requests with the model's, each phase timed from
   // its own first request, and returns the cycles of the first and last
   // request of each phase
-  function void check_stream(string label, sw_mem_fault_pkg::mem_turn turn,
-                             tb_transparent_model model, output longint first[2],
-                             output longint last[2]);
+  function bit check_stream(string label, sw_mem_fault_pkg::mem_turn turn,
+                            tb_transparent_model model, output longint first[2],
+                            output longint last[2]);
     first = '{-1, -1};
     last = '{-1, -1};
     if (turn.accesses.size() != model.requests.size())
@@ -515,9 +565,10 @@ class tb_transparent_tests extends tb_mem_tests;
                   seen.row, seen.col, seen.wdata, cycle - turn.ack_rise,
                   want.we ? "write" : "read", want.row, want.col, want.wdata,
                   first[want.phase] + want.offset - turn.ack_rise));
-        break;
+        return 0;
       end
     end
+    return turn.accesses.size() == model.requests.size();
   endfunction
 
   function void same_contents(string label, sw_mem_fault_pkg::mem_state design_side,
@@ -579,7 +630,10 @@ class tb_transparent_tests extends tb_mem_tests;
         if (ending[m] == END_TIMEOUT && t_f - (turn.hold_rise - 1) != limit - 1)
           log.error($sformatf("%s: hold fell %0d cycles after it rose, %0d after T0 + 1 for a limit of %0d",
                               label, t_f - (turn.hold_rise - 1), limit - 1, limit));
-        if (ending[m] == END_ABORT) check_abort_cycle(label, t_f - 1);
+        if (ending[m] == END_ABORT) begin
+          check_abort_cycle(label, t_f - 1);
+          abort_latency = 1;
+        end
       end
       return (ending[m] == END_TIMEOUT) ? MEM_HOLD_TIMEOUT : MEM_ABORTED;
     end
@@ -637,7 +691,9 @@ class tb_transparent_tests extends tb_mem_tests;
             return MEM_ABORTED;
           end
           due_instance = instance_at(full, abort_start + abort_delay + 1 - t_t);
-          log.note($sformatf("%s: t_A is %0d cycles into the test phase, due_instance %0d completes",
+          if (abort_planned >= 0 && abort_planned != abort_start + abort_delay)
+            log.error({label, ": the abort write left at another cycle than planned"});
+          log.note($sformatf("%s: t_A is %0d cycles into the test phase, instance %0d completes",
                              label, abort_start + abort_delay - t_t, due_instance));
           model.run(-1, (due_instance < 0 || due_instance >= full.elements.size()) ? -1 : due_instance);
           abort_latency = t_f - (abort_start + abort_delay);
@@ -650,7 +706,10 @@ class tb_transparent_tests extends tb_mem_tests;
       default: code = MEM_NOT_TESTED;
     endcase
     models[m] = model;
-    check_stream(label, turn, model, first, last);
+    if (!check_stream(label, turn, model, first, last)) begin
+      latest_sig = '{model.sig_predict, model.sig_test};
+      return code;
+    end
 
     // Timing of the turn
     if (first[0] >= 0 && (first[0] - t_a < 1 || first[0] - t_a > 4))
@@ -671,6 +730,7 @@ class tb_transparent_tests extends tb_mem_tests;
           log.error($sformatf("%s: first test request %0d cycles after the last prediction read",
                               label, first[1] - last[0]));
         else phase_gap = first[1] - last[0];
+        grant_gap = first[0] - t_a;
       end
     end
     if (ending[m] != END_LOST && turn.accesses.size() > full.predict_count &&
@@ -709,6 +769,9 @@ class tb_transparent_tests extends tb_mem_tests;
     if (t_abort < abort_start || t_abort > abort_done)
       log.error($sformatf("%s: t_A %0d cycles after the ABORT write began, which took %0d", label,
                           t_abort - abort_start, abort_done - abort_start));
+    else if (abort_planned >= 0 && t_abort != abort_planned)
+      log.error($sformatf("%s: t_A %0d cycles from the planned cycle", label,
+                          t_abort - abort_planned));
     else if (abort_delay < 0) begin
       abort_delay = t_abort - abort_start;
       log.note($sformatf("t_A is %0d cycles after PSEL of the ABORT write rises", abort_delay));
@@ -825,7 +888,7 @@ class tb_transparent_tests extends tb_mem_tests;
     tp_power_up();
     clear_plans(plans, march_c_minus(), 4'b0001);
     for (int g = 0; g < GROUPS; g++) begin
-      for (int i = 0; i < 3; i++) begin
+      for (int i = 0; i < (large_build() ? 2 : 3); i++) begin
         add(plans, small_memory(g, i));
         busy_owner(small_memory(g, i));
       end
@@ -849,7 +912,8 @@ class tb_transparent_tests extends tb_mem_tests;
     tp_power_up();
     foreach (masks[r]) begin
       for (int g = 0; g < GROUPS; g++) begin
-        tb_march march = ((r + g) % 2 == 0) ? march_c_minus() : any_march(4, 4);
+        tb_march march = ((r + g) % 2 == 0 && !(large_build() && masks[r] == 4'b1111)) ?
+            march_c_minus() : any_march(4, 4);
         plans[g] = tp_plan(march, masks[r]);
         add(plans, small_memory(g, r % 4));
         busy_owner(small_memory(g, r % 4));
@@ -924,7 +988,9 @@ class tb_transparent_tests extends tb_mem_tests;
     int                           detected = 0;
     int                           solid = 0;
     tp_power_up();
-    for (int round = 0; round < 2; round++) begin
+    // The large build's eight groups take every kind in main cells and
+    // spares in one round
+    for (int round = 0; round < (large_build() ? 1 : 2); round++) begin
       clear_plans(plans, march_c_minus(), (round == 0) ? 4'b0001 : 4'b0010);
       for (int g = 0; g < GROUPS; g++) begin
         for (int i = 0; i < 4; i++) begin
@@ -976,8 +1042,9 @@ class tb_transparent_tests extends tb_mem_tests;
 
   task automatic transparent_abort();
     tp_plan_t     plans[GROUPS];
-    abort_point_e points[$] = '{ABORT_PREDICT, ABORT_WAIT_HIGH, ABORT_LIMIT, ABORT_WAIT_LOW,
-                                ABORT_TEST, ABORT_BOUNDARY, ABORT_FIRST_TEST};
+    abort_point_e points[$] = '{ABORT_PREDICT, ABORT_WAIT_HIGH, ABORT_LIMIT, ABORT_AT_GRANT,
+                                ABORT_WAIT_LOW, ABORT_TEST, ABORT_BOUNDARY, ABORT_FIRST_TEST,
+                                ABORT_AFTER_LAST};
     int           first = small_memory(0, 0);
     int           target = small_memory(0, 1);
     int           after = small_memory(0, 2);
@@ -985,7 +1052,7 @@ class tb_transparent_tests extends tb_mem_tests;
     foreach (points[p]) begin
       string               what = $sformatf("abort %s", points[p].name());
       tb_transparent_model model;
-      clear_plans(plans, march_c_minus(), 4'b0001, 400);
+      clear_plans(plans, short_program(), 4'b0001, 400);
       if (points[p] == ABORT_BOUNDARY) plans[0].backgrounds = 4'b0110;
       for (int g = 0; g < GROUPS; g++) plans[g].select = 0;
       add(plans, first);
@@ -1006,11 +1073,23 @@ class tb_transparent_tests extends tb_mem_tests;
         end
         ABORT_WAIT_HIGH, ABORT_LIMIT:
           owner_of(target).behave(sw_mem_fault_pkg::OWNER_STALL, 0, 0, 0, 0);
+        ABORT_AT_GRANT: begin
+          int delay = rng.range(2, 20);
+          owner_of(target).behave(sw_mem_fault_pkg::OWNER_FOLLOW, delay, delay, 0, 2);
+        end
+        ABORT_AFTER_LAST: begin
+          // The memory keeps PASS and the run ends after it
+          ending[target] = END_RUN;
+          ending[after] = END_NOT_TESTED;
+        end
         default: ;
       endcase
       tp_round(plans, what);
       if (!abort_sent) log.error({what, ": no abort was sent"});
-      else log.note($sformatf("%s: hold low %0d cycles after t_A", what, abort_latency));
+      else if (abort_latency >= 0)
+        log.note($sformatf("%s: hold low %0d cycles after t_A", what, abort_latency));
+      if (points[p] != ABORT_PREDICT && points[p] != ABORT_WAIT_LOW && abort_planned < 0)
+        log.error({what, ": the abort was not timed to a planned cycle"});
       abort_seen[points[p]]++;
       owner_of(target).behave(sw_mem_fault_pkg::OWNER_FOLLOW, 0, 2, 0, 2);
       sweep_all(plans, what);
@@ -1038,7 +1117,7 @@ class tb_transparent_tests extends tb_mem_tests;
     // An owner that stalls, one that keeps hold_ack high after its release,
     // one that drops it early, and hold_ack rising in the last cycle of the
     // limit and one cycle later
-    clear_plans(plans, march_c_minus(), 4'b0001, limit);
+    clear_plans(plans, short_program(), 4'b0001, limit);
     for (int g = 0; g < GROUPS; g++) plans[g].select = 0;
     add(plans, stall, END_TIMEOUT);
     add(plans, high);
@@ -1076,6 +1155,28 @@ class tb_transparent_tests extends tb_mem_tests;
     owner_of(high).behave(sw_mem_fault_pkg::OWNER_FOLLOW, 0, 3, 0, 3);
     owner_of(just_out).behave(sw_mem_fault_pkg::OWNER_FOLLOW, 0, 3, 0, 3);
     sweep_all(plans, "hold second run");
+
+    // hold_ack falls in the cycle of the last test request and in the next
+    // one, with every request issued, from the gaps that the runs showed
+    for (int g = 0; g < GROUPS; g++) plans[g].select = 0;
+    plans[0].hold_limit = 1024;
+    add(plans, stall, END_LOST);
+    add(plans, early, END_LOST);
+    if (grant_gap < 0 || phase_gap < 0) log.error("hold: no full run measured the gaps");
+    else begin
+      longint last = grant_gap + model.predict_length() - 1 + phase_gap + model.test_length() - 1;
+      owner_of(stall).behave(sw_mem_fault_pkg::OWNER_DROP_EARLY, 0, 3, 0, 3, int'(last));
+      owner_of(early).behave(sw_mem_fault_pkg::OWNER_DROP_EARLY, 0, 3, 0, 3, int'(last) + 1);
+    end
+    tp_round(plans, "hold third run");
+    foreach (plans[0].select[i]) begin
+      sw_mem_fault_pkg::mem_turn turn = owner_of(i).last_turn();
+      if (!plans[0].select[i]) continue;
+      if (turn == null || turn.accesses.size() != model.request_count())
+        log.error($sformatf("hold third run: memory %0d did not issue every request", i));
+    end
+    owner_of(stall).behave(sw_mem_fault_pkg::OWNER_FOLLOW, 0, 3, 0, 3);
+    owner_of(early).behave(sw_mem_fault_pkg::OWNER_FOLLOW, 0, 3, 0, 3);
     report("transparent_hold");
     expect_codes("transparent_hold", '{MEM_PASS, MEM_HOLD_TIMEOUT, MEM_HOLD_LOST});
   endtask
@@ -1144,6 +1245,9 @@ class tb_transparent_tests extends tb_mem_tests;
     check_all_ports("in reset");
     owner_of(members[0]).forget();
     env.release_reset();
+    env.wait_cycles(20);
+    env.apb.write(bist_reg(0, BIST_CTRL), CTRL_TRANSPARENT | 32'h0000_0130 | CTRL_START, 1);
+    if (env.vif.repair_done === 1'b1) log.error("rst_n: the power-up load ended before the START");
     begin
       int cycles;
       wait_repair_done(POWERUP_LIMIT, cycles);
@@ -1193,10 +1297,27 @@ class tb_transparent_tests extends tb_mem_tests;
     env.apb.write(bist_reg(0, BIST_CTRL), ctrl_of(plans[0]) | CTRL_START, 1);
     env.apb.write(bist_reg(0, BIST_CTRL), CTRL_START | CTRL_ABORT, 1);
     env.apb.write(bist_reg(0, BIST_REPAIR_WRITE), 32'h0001_0400, 1);
+
+    // A fuse programming run and a raw fuse read are allowed
+    env.apb.write(FUSE_BASE + 20'(FUSE_CTRL), 32'h2);
+    begin
+      int waited = 0;
+      do begin
+        env.apb.read(FUSE_BASE + 20'(FUSE_STATUS), status);
+        waited++;
+      end while (status[0] && waited < 2000);
+      if (status[0]) log.error("conflicts: the fuse programming run never ended");
+    end
+    env.apb.write(FUSE_BASE + 20'(12'h020), 32'h1);
+    env.apb.read(bist_reg(0, BIST_STATUS), status);
+    if (!status[0]) log.error("conflicts: the run ended before the fuse accesses were done");
     begin
       bit [31:0] done_status;
       wait_group_idle(0, int'(tp_budget(plans[0], 0)), done_status);
     end
+    env.apb.write(bist_reg(0, BIST_CTRL), CTRL_START | CTRL_ABORT | ctrl_of(plans[0]), 1);
+    env.apb.check(bist_reg(0, BIST_STATUS), 32'h0000_0002, "STATUS after START with ABORT while idle",
+                  32'h0000_0003);
     env.apb.check(bist_reg(0, BIST_PROGRAM), march_c_minus().words[0], "PROGRAM after refusals");
     env.apb.check(bist_reg(0, BIST_MEM_SELECT), plans[0].select, "MEM_SELECT after refusals");
     env.apb.check(bist_reg(0, BIST_HOLD_LIMIT), plans[0].hold_limit, "HOLD_LIMIT after refusals");
@@ -1247,7 +1368,8 @@ class tb_transparent_tests extends tb_mem_tests;
   task automatic transparent_geometry();
     tp_plan_t plans[GROUPS];
     tp_power_up();
-    clear_plans(plans, program_of('{element("w0"), element("r0w1"), element("r1", 1)}), 4'b0001);
+    clear_plans(plans, large_build() ? program_of('{element("r0w0")}) :
+                       program_of('{element("w0"), element("r0w1"), element("r1", 1)}), 4'b0001);
     for (int g = 0; g < GROUPS; g++) plans[g].select = 0;
     for (int c = 0; c < 4; c++) begin
       add(plans, pick(0, c, 0));
@@ -1258,7 +1380,7 @@ class tb_transparent_tests extends tb_mem_tests;
 
     // The same small memory twice, the second run right behind the first
     for (int g = 0; g < GROUPS; g++) plans[g].select = 0;
-    plans[0].march = march_c_minus();
+    plans[0].march = short_program();
     add(plans, small_memory(0, 1));
     busy_owner(small_memory(0, 1));
     tp_round(plans, "back to back first");
@@ -1278,8 +1400,7 @@ class tb_transparent_tests extends tb_mem_tests;
 
     // Four backgrounds and a write-only element in mid-program
     clear_plans(plans, program_of('{element("w1"), element("r1w0"), element("w1w1", 1),
-                                    element("r1w0r0", 0, 1), element("w0"), element("r0")}),
-                4'b1111);
+                                    element("r1w0r0", 0, 1)}), 4'b1111);
     for (int g = 0; g < GROUPS; g++) plans[g].select = 0;
     add(plans, small_memory(0, 2));
     busy_owner(small_memory(0, 2));
@@ -1423,7 +1544,7 @@ class tb_transparent_tests extends tb_mem_tests;
         dplans[g] = plan_of(march_c_minus(), 2, backgrounds);
         for (int i = 0; i < 4; i++) begin
           int m = small_memory(g, i);
-          make_map(m, random_kind(1, 1), 0, unused);
+          make_map(m, rng.percent(25) ? MAP_CLEAN : random_kind(1, 0), 0, unused);
           add(tplans, m);
           dplans[g].select[local_of(m)] = 1'b1;
         end

@@ -1277,10 +1277,8 @@ each request from its phase's first request), both signatures, the result,
 ``intact`` and every word and read count as ``hold`` fell. A turn cut short
 is predicted from the rule of its ending: HOLD_LOST from the cycle in which
 ``hold_ack`` fell, an abort before the test phase from t_A, and an abort in
-the test phase from the element instance due in t_A + 1. t_A is measured
-once, at the first abort whose end shows at the memory port, as a fixed
-number of cycles after PSEL of the ABORT write rises, and every later abort
-must match it. The phase lengths must equal N_P and N_T of section 18.8.4,
+the test phase from the element instance due in t_A + 1, where t_A is two
+cycles before PREADY of the ABORT write (section 18.9). The phase lengths must equal N_P and N_T of section 18.8.4,
 and the turn's events must fall in the ranges of section 18.8.5. After every
 run the test compares RESULT, STATUS, TSUMMARY, SUMMARY, FAILS,
 INTERMITTENTS, SIG_PREDICT, SIG_TEST, CTRL and IRQ_STATUS of each group, and
@@ -1290,7 +1288,9 @@ on a faulty memory, what the model's copy reads.
 
 The faults are those of section 2.1, placed by the fault functions of the
 memory model. Most runs use memories of 128 rows by 2 column groups, which
-are geometry class 3 (``CFG.geom_rows[3]``). Every test runs on both builds
+are geometry class 3 (``CFG.geom_rows[3]``). ``transparent_abort`` and
+``transparent_hold`` use the program (w0); up (r0, w1); down (r1, w0), which
+has an added read, gaps and a restore at 8 cycles per address. Every test runs on both builds
 with seed 1. The table lists the tests.
 
 .. list-table::
@@ -1300,31 +1300,40 @@ with seed 1. The table lists the tests.
    * - Test
      - Content
    * - ``transparent_keep``
-     - March C- on three memories per group with owner traffic, and a
-       neighbour outside the run with traffic of its own. Every word is read
-       back through the owner
+     - March C- on three memories per group (two on the large build) with
+       owner traffic, and a neighbour outside the run with traffic of its
+       own. Every word is read back through the owner
    * - ``transparent_programs``
      - March C- and random programs (reads expecting any datum, write-only
        and read-only elements, both orders) over each background alone and
-       all four together
+       all four together, BACKGROUNDS of zero, and one write-only element
+       that issues nothing. On the large build the four backgrounds
+       together run random programs only
    * - ``transparent_read_first``
      - A program that starts with a read over the solid and checkerboard
        backgrounds, and one whose read expects the inverse of the last
        write, each keeping every word (RT-1)
    * - ``transparent_faults``
      - Stuck-at, transition, coupling and intermittent faults in main cells
-       and in enabled spares. Stuck-at and transition faults must give FAIL,
-       the others the result that the model predicts
+       and in enabled spares, in two runs on the small build and one on the
+       large build, whose eight groups take every combination. Stuck-at and
+       transition faults must give FAIL, the others the result that the
+       model predicts
    * - ``transparent_abort``
      - ABORT in the prediction phase, in each hold wait, in the last cycle
-       of the limit, in the test phase, at an element boundary and in the
-       cycle before the first test request, with the memory after it left
-       untested
+       of the limit, in the cycle ``hold_ack`` rises, in the test phase
+       (followed by a second ABORT), at an element boundary, in the cycle
+       before the first test request and after the last test request, with
+       the memory after it left untested. Each ABORT after the first is
+       timed to its planned t_A, and STATUS must show DONE and ABORTED at
+       the deadline of section 18.8.6
    * - ``transparent_hold``
      - An owner that stalls, one that keeps ``hold_ack`` high after its
        release (HOLD_TIMEOUT without ``hold`` in the next run), one that
        drops it early, ``hold_ack`` rising in the last cycle of the limit
-       and one cycle later, and a HOLD_LIMIT below the floor (RT-3)
+       and one cycle later, a HOLD_LIMIT below the floor, ``hold_ack``
+       falling in the cycle of the last test request and in the next one,
+       and ``hold_ack`` still high at T0 from the previous turn (RT-3)
    * - ``transparent_intact``
      - ``intact`` after PASS, FAIL, HOLD_TIMEOUT with ``hold`` risen and
        HOLD_LOST in one run, a ``trst_n`` pulse during a run, and ``rst_n``
@@ -1337,14 +1346,15 @@ with seed 1. The table lists the tests.
        the chain
    * - ``transparent_geometry``
      - One memory of each geometry class in one group, and two runs back to
-       back on one memory
+       back on one memory. The large build runs the one-element program
+       (r0, w0) on the four classes
    * - ``transparent_cycles``
      - Four backgrounds with a write-only element in mid-program (RT-5). On
        the large build (``+LARGEST``) also the 512 x 8 memory under the
        reset program, whose phases must last 20,480 and 53,248 cycles
    * - ``destructive_abort``
      - ABORT in the spare test of the second memory of a destructive run.
-       The test request stream stops at t_A, DONE is set within 40 cycles,
+       The last test request is in t_A, DONE is set within 40 cycles,
        the first memory's result and records stand, the aborted memory
        reads ABORTED and the third memory 0. An ABORT while idle aborts
        nothing, and the next run is checked in full

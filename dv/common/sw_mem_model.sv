@@ -263,6 +263,7 @@ package sw_mem_fault_pkg;
     longint             writes;
     longint             read_misses;
     longint             last_test_edge = -1;
+    longint             ack_low_edge   = -1;
 
     function void reseed(bit [63:0] seed);
       rng_state = seed ^ 64'h9E37_79B9_7F4A_7C15;
@@ -309,11 +310,11 @@ package sw_mem_fault_pkg;
     endfunction
 
     // hold_ack high ahead of the next turn, as after a release that has not
-    // ended
-    function void raise();
+    // ended, for the given cycles where the owner follows the handshake
+    function void raise(int cycles = 0);
       ack = 1;
       phase = RELEASING;
-      countdown = 0;
+      countdown = cycles;
       active = 1;
     endfunction
 
@@ -438,6 +439,7 @@ package sw_mem_fault_pkg;
         else begin
           ack_next = 0;
           phase = OWNED;
+          ack_low_edge = edge_count;
           if (current != null) current.ack_fall = edge_count;
         end
       end

@@ -99,7 +99,7 @@ class tb_transparent_model;
     this.rows = rows;
     this.cols = cols;
     this.march = march;
-    this.backgrounds = backgrounds;
+    this.backgrounds = (backgrounds == 0) ? 4'b0001 : backgrounds;
     this.state = snapshot;
     for (int s = 0; s < 2; s++) begin
       row_en[s] = repair.row_en[s];

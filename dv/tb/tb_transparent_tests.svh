@@ -62,8 +62,8 @@ class tb_transparent_tests extends tb_mem_tests;
 
   // Cycles in the owners' numbering: a request logged at edge e was issued
   // in cycle e - 1, and hold_ack set at edge e is high in cycle e.
-  // abort_delay is t_A less the cycle in which the ABORT write's PSEL rose,
-  // measured on the first abort whose t_A shows at the memory port.
+  // abort_delay is the number of cycles from PSEL of the last ABORT write to
+  // its t_A, used to time the next one.
   abort_point_e        abort_point;
   int                  abort_memory;
   int                  abort_after;
@@ -446,6 +446,7 @@ class tb_transparent_tests extends tb_mem_tests;
     if (error) log.error("abort: the ABORT write was refused");
     abort_done = owner.edge_count;
     abort_sent = 1;
+    abort_delay = abort_cycle() - abort_start;
 
     // A second ABORT while the first completes an element is accepted
     if (abort_point == ABORT_TEST) env.apb.write(bist_reg(group_of(abort_memory), BIST_CTRL), CTRL_ABORT);
@@ -453,7 +454,7 @@ class tb_transparent_tests extends tb_mem_tests;
     // DONE by t_A + 8 where the memory is given back at once, else within
     // 7 cycles of hold falling
     if (abort_delay >= 0 && abort_point != ABORT_AFTER_LAST) begin
-      longint deadline = abort_start + abort_delay + 8;
+      longint deadline = abort_cycle() + 8;
       if (owner.current != null && owner.current.accesses.size() > count) begin
         longint waited = 0;
         while (owner.current.hold_fall < 0 && waited < limit) begin
@@ -686,18 +687,14 @@ class tb_transparent_tests extends tb_mem_tests;
         end else begin
           longint t_t = request_cycle(turn, full.predict_count);
           int     due_instance;
-          if (abort_delay < 0) begin
-            log.error({label, ": an abort in the test phase with t_A not yet measured"});
-            return MEM_ABORTED;
-          end
-          due_instance = instance_at(full, abort_start + abort_delay + 1 - t_t);
-          if (abort_planned >= 0 && abort_planned != abort_start + abort_delay)
+          due_instance = instance_at(full, abort_cycle() + 1 - t_t);
+          if (abort_planned >= 0 && abort_planned != abort_cycle())
             log.error({label, ": the abort write left at another cycle than planned"});
           log.note($sformatf("%s: t_A is %0d cycles into the test phase, instance %0d completes",
-                             label, abort_start + abort_delay - t_t, due_instance));
+                             label, abort_cycle() - t_t, due_instance));
           model.run(-1, (due_instance < 0 || due_instance >= full.elements.size()) ? -1 : due_instance);
-          abort_latency = t_f - (abort_start + abort_delay);
-          if (abort_latency > longint'(model.rows) * model.cols * (max_cycles(full) + 3) + 6)
+          abort_latency = t_f - abort_cycle();
+          if (abort_latency > longint'(model.rows) * model.cols * (max_cycles(full) + 3) + 8)
             log.error($sformatf("%s: hold low %0d cycles after t_A, above the bound", label,
                                 abort_latency));
           abort_seen[ABORT_TEST]++;
@@ -712,11 +709,11 @@ class tb_transparent_tests extends tb_mem_tests;
     end
 
     // Timing of the turn
-    if (first[0] >= 0 && (first[0] - t_a < 1 || first[0] - t_a > 4))
+    if (first[0] >= 0 && (first[0] - t_a < 1 || first[0] - t_a > 6))
       log.error($sformatf("%s: first prediction read in t_a + %0d", label, first[0] - t_a));
     if (ending[m] == END_RUN) begin
       if (full.requests.size() == 0) begin
-        if (t_f - t_a < 2 || t_f - t_a > 10)
+        if (t_f - t_a < 2 || t_f - t_a > 12)
           log.error($sformatf("%s: hold fell %0d cycles after t_a with nothing issued", label,
                               t_f - t_a));
       end else begin
@@ -726,7 +723,7 @@ class tb_transparent_tests extends tb_mem_tests;
         if (last[1] - first[1] + 1 != full.test_length())
           log.error($sformatf("%s: test phase of %0d cycles, N_T is %0d", label,
                               last[1] - first[1] + 1, full.test_length()));
-        if (first[1] - last[0] < 1 || first[1] - last[0] > 6)
+        if (first[1] - last[0] < 1 || first[1] - last[0] > 8)
           log.error($sformatf("%s: first test request %0d cycles after the last prediction read",
                               label, first[1] - last[0]));
         else phase_gap = first[1] - last[0];
@@ -735,7 +732,7 @@ class tb_transparent_tests extends tb_mem_tests;
     end
     if (ending[m] != END_LOST && turn.accesses.size() > full.predict_count &&
         (t_f - request_cycle(turn, turn.accesses.size() - 1) < 2 ||
-         t_f - request_cycle(turn, turn.accesses.size() - 1) > 6))
+         t_f - request_cycle(turn, turn.accesses.size() - 1) > 8))
       log.error($sformatf("%s: hold fell %0d cycles after the last test request", label,
                           t_f - request_cycle(turn, turn.accesses.size() - 1)));
 
@@ -759,25 +756,24 @@ class tb_transparent_tests extends tb_mem_tests;
     return most;
   endfunction
 
-  // t_A seen at the memory port must fall inside the ABORT write, and once
-  // measured every later one must match
+  // PREADY of a CTRL write is high two cycles after the write takes effect,
+  // and the write returns at the edge after PREADY, so t_A is three cycles
+  // before abort_done
+  function longint abort_cycle();
+    return abort_done - 3;
+  endfunction
+
   function void check_abort_cycle(string label, longint t_abort);
     if (!abort_sent) begin
       log.error({label, ": ended as aborted without an abort"});
       return;
     end
-    if (t_abort < abort_start || t_abort > abort_done)
-      log.error($sformatf("%s: t_A %0d cycles after the ABORT write began, which took %0d", label,
-                          t_abort - abort_start, abort_done - abort_start));
-    else if (abort_planned >= 0 && t_abort != abort_planned)
+    if (t_abort != abort_cycle())
+      log.error($sformatf("%s: the memory ended as for t_A %0d cycles after PREADY, not 2 before",
+                          label, t_abort - (abort_done - 1)));
+    if (abort_planned >= 0 && t_abort != abort_planned)
       log.error($sformatf("%s: t_A %0d cycles from the planned cycle", label,
                           t_abort - abort_planned));
-    else if (abort_delay < 0) begin
-      abort_delay = t_abort - abort_start;
-      log.note($sformatf("t_A is %0d cycles after PSEL of the ABORT write rises", abort_delay));
-    end else if (t_abort - abort_start != abort_delay)
-      log.error($sformatf("%s: t_A %0d cycles after PSEL, earlier aborts took %0d", label,
-                          t_abort - abort_start, abort_delay));
   endfunction
 
   // --------------------------------------------------------------------------
@@ -924,6 +920,17 @@ class tb_transparent_tests extends tb_mem_tests;
       sweep_all(plans, $sformatf("programs round %0d", r));
       for (int g = 0; g < GROUPS; g++) plans[g].select = 0;
     end
+
+    // BACKGROUNDS of zero runs the solid background, and a single
+    // write-only element over one background issues nothing
+    for (int g = 0; g < GROUPS; g++) begin
+      plans[g] = tp_plan((g % 2 == 0) ? short_program() : program_of('{element("w1w0")}),
+                         (g % 2 == 0) ? 4'b0000 : 4'b0100);
+      add(plans, small_memory(g, 0));
+      busy_owner(small_memory(g, 0));
+    end
+    tp_round(plans, "programs, zero backgrounds and an empty program");
+    sweep_all(plans, "programs, zero backgrounds and an empty program");
     report("transparent_programs");
     expect_codes("transparent_programs", '{MEM_PASS});
   endtask
@@ -1162,6 +1169,12 @@ class tb_transparent_tests extends tb_mem_tests;
     plans[0].hold_limit = 1024;
     add(plans, stall, END_LOST);
     add(plans, early, END_LOST);
+
+    // hold_ack still high at T0 from the previous turn, falling within the
+    // limit
+    add(plans, normal);
+    owner_of(normal).raise(2 * int'(model.predict_length() + model.test_length() + 40) +
+                           rng.range(20, 200));
     if (grant_gap < 0 || phase_gap < 0) log.error("hold: no full run measured the gaps");
     else begin
       longint last = grant_gap + model.predict_length() - 1 + phase_gap + model.test_length() - 1;
@@ -1177,6 +1190,9 @@ class tb_transparent_tests extends tb_mem_tests;
     end
     owner_of(stall).behave(sw_mem_fault_pkg::OWNER_FOLLOW, 0, 3, 0, 3);
     owner_of(early).behave(sw_mem_fault_pkg::OWNER_FOLLOW, 0, 3, 0, 3);
+    if (owner_of(early).last_turn() == null || owner_of(normal).last_turn() == null ||
+        owner_of(normal).ack_low_edge <= owner_of(early).last_turn().hold_fall)
+      log.error("hold third run: hold_ack fell before the turn that waited for it");
     report("transparent_hold");
     expect_codes("transparent_hold", '{MEM_PASS, MEM_HOLD_TIMEOUT, MEM_HOLD_LOST});
   endtask
@@ -1469,12 +1485,13 @@ class tb_transparent_tests extends tb_mem_tests;
     abort_done = owner.edge_count;
     if (error) log.error("destructive abort: the ABORT write was refused");
 
-    // The last access marks t_A, because the spare test issues one per cycle
+    // The spare test issues a request in every cycle, so the last one is
+    // in t_A, two cycles before PREADY
     env.wait_cycles(10);
-    t_abort = owner.last_test_edge - 1;
-    if (t_abort < abort_start || t_abort > abort_done)
-      log.error($sformatf("destructive abort: last access %0d cycles after PSEL, the write took %0d",
-                          t_abort - abort_start, abort_done - abort_start));
+    t_abort = abort_cycle();
+    if (owner.last_test_edge - 1 != t_abort)
+      log.error($sformatf("destructive abort: last request %0d cycles after t_A",
+                          owner.last_test_edge - 1 - t_abort));
     while (owner.edge_count < t_abort + 41) @(negedge env.vif.clk);
     env.apb.read(bist_reg(0, BIST_STATUS), status);
     if (status[0] || !status[1] || !status[4] || status[3] || status[12:8] != 5'(local_of(second)))

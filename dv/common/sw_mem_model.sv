@@ -224,6 +224,7 @@ package sw_mem_fault_pkg;
     longint       ack_drop  = -1;
     longint       hold_fall = -1;
     longint       ack_fall  = -1;
+    longint       ack_low   = -1;
     bit           intact;
     bit           lost;
     mem_state     granted;
@@ -380,6 +381,7 @@ package sw_mem_fault_pkg;
       if (hold && !hold_was) begin
         current = new();
         current.hold_rise = edge_count;
+        current.ack_low = ack_low_edge;
         turns.push_back(current);
       end
       if (fall && current != null) begin

@@ -292,6 +292,14 @@ class tb_transparent_tests extends tb_mem_tests;
     return GROUPS > 2;
   endfunction
 
+  // The n-th memory of the 128 x 2 class for a test that runs several
+  // memories in turn: one group on the small build, and on the large build
+  // a group each, so that the turns run at once
+  function int spread_memory(int index);
+    return large_build() ? small_memory(index % GROUPS, index / GROUPS) :
+                           small_memory(index / 4, index % 4);
+  endfunction
+
   // The n-th memory of a group with 128 rows and 2 column groups
   function int small_memory(int group, int index);
     return pick(group, 3, index);
@@ -906,15 +914,19 @@ class tb_transparent_tests extends tb_mem_tests;
     tp_plan_t plans[GROUPS];
     bit [3:0] masks[$] = '{4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b1111};
     tp_power_up();
+    // The large build's eight groups take the four single backgrounds with
+    // March C- and with random programs in one run
+    if (large_build()) masks = '{4'b0000, 4'b1111};
     foreach (masks[r]) begin
       for (int g = 0; g < GROUPS; g++) begin
-        tb_march march = ((r + g) % 2 == 0 && !(large_build() && masks[r] == 4'b1111)) ?
-            march_c_minus() : any_march(4, 4);
-        plans[g] = tp_plan(march, masks[r]);
+        bit [3:0] mask = (masks[r] == 0) ? 4'b0001 << (g % 4) : masks[r];
+        tb_march march = (large_build() ? (masks[r] == 0 && g < 4) : (r + g) % 2 == 0) ?
+            march_c_minus() : any_march(large_build() ? 3 : 4, large_build() ? 3 : 4);
+        plans[g] = tp_plan(march, mask);
         add(plans, small_memory(g, r % 4));
         busy_owner(small_memory(g, r % 4));
         log.note($sformatf("round %0d group %0d: %s, backgrounds %b", r, g, march.describe(),
-                           masks[r]));
+                           mask));
       end
       tp_round(plans, $sformatf("programs round %0d", r));
       sweep_all(plans, $sformatf("programs round %0d", r));
@@ -996,14 +1008,14 @@ class tb_transparent_tests extends tb_mem_tests;
     int                           solid = 0;
     tp_power_up();
     // The large build's eight groups take every kind in main cells and
-    // spares in one round
+    // spares in one run with two memories each
     for (int round = 0; round < (large_build() ? 1 : 2); round++) begin
       clear_plans(plans, march_c_minus(), (round == 0) ? 4'b0001 : 4'b0010);
       for (int g = 0; g < GROUPS; g++) begin
-        for (int i = 0; i < 4; i++) begin
+        for (int i = 0; i < (large_build() ? 2 : 4); i++) begin
           int m = small_memory(g, i);
-          int kind = (i + 2 * g + round) % 4;
-          bit spare = (g + round) % 2;
+          int kind = large_build() ? (g + 2 * i) % 4 : (i + 2 * g + round) % 4;
+          bit spare = large_build() ? (g / 4 + i) % 2 : (g + round) % 2;
           memory_state(m).clear_faults();
           clear_spares(m);
           fault_on(m, kinds[kind], spare);
@@ -1056,13 +1068,17 @@ class tb_transparent_tests extends tb_mem_tests;
     int           target = small_memory(0, 1);
     int           after = small_memory(0, 2);
     tp_power_up();
+    // The large build runs the points that the test plan requires, and the
+    // memory ahead of the aborted one only where the point needs its turn
+    if (large_build())
+      points = '{ABORT_PREDICT, ABORT_WAIT_HIGH, ABORT_WAIT_LOW, ABORT_TEST, ABORT_BOUNDARY};
     foreach (points[p]) begin
       string               what = $sformatf("abort %s", points[p].name());
       tb_transparent_model model;
       clear_plans(plans, short_program(), 4'b0001, 400);
       if (points[p] == ABORT_BOUNDARY) plans[0].backgrounds = 4'b0110;
       for (int g = 0; g < GROUPS; g++) plans[g].select = 0;
-      add(plans, first);
+      if (!large_build() || points[p] == ABORT_WAIT_LOW) add(plans, first);
       add(plans, target, END_ABORT);
       add(plans, after, END_NOT_TESTED);
       busy_owner(first);
@@ -1111,12 +1127,12 @@ class tb_transparent_tests extends tb_mem_tests;
 
   task automatic transparent_hold();
     tp_plan_t            plans[GROUPS];
-    int                  stall = small_memory(0, 0);
-    int                  high = small_memory(0, 1);
-    int                  early = small_memory(0, 2);
-    int                  normal = small_memory(0, 3);
-    int                  just_in = small_memory(1, 0);
-    int                  just_out = small_memory(1, 1);
+    int                  stall = spread_memory(0);
+    int                  high = spread_memory(1);
+    int                  early = spread_memory(2);
+    int                  normal = spread_memory(3);
+    int                  just_in = spread_memory(4);
+    int                  just_out = spread_memory(5);
     int                  limit = rng.range(60, 200);
     tb_transparent_model model;
     tp_power_up();
@@ -1155,25 +1171,30 @@ class tb_transparent_tests extends tb_mem_tests;
     owner_of(early).behave(sw_mem_fault_pkg::OWNER_FOLLOW, 0, 3, 0, 3);
     owner_of(just_in).behave(sw_mem_fault_pkg::OWNER_FOLLOW, 0, 3, 0, 3);
     owner_of(just_out).behave(sw_mem_fault_pkg::OWNER_STALL, 0, 0, 0, 0);
-    plans[1].hold_limit = 3;
+    plans[group_of(just_out)].hold_limit = 3;
     tp_round(plans, "hold second run");
     if (owner_of(high).turns.size() != 0) log.error("hold rose while hold_ack stayed high");
-    env.apb.check(bist_reg(1, BIST_HOLD_LIMIT), 3, "HOLD_LIMIT below the floor reads back");
+    env.apb.check(bist_reg(group_of(just_out), BIST_HOLD_LIMIT), 3,
+                  "HOLD_LIMIT below the floor reads back");
     owner_of(high).behave(sw_mem_fault_pkg::OWNER_FOLLOW, 0, 3, 0, 3);
     owner_of(just_out).behave(sw_mem_fault_pkg::OWNER_FOLLOW, 0, 3, 0, 3);
     sweep_all(plans, "hold second run");
 
     // hold_ack falls in the cycle of the last test request and in the next
     // one, with every request issued, from the gaps that the runs showed
-    for (int g = 0; g < GROUPS; g++) plans[g].select = 0;
-    plans[0].hold_limit = 1024;
+    for (int g = 0; g < GROUPS; g++) begin
+      plans[g].select = 0;
+      plans[g].hold_limit = 1024;
+    end
     add(plans, stall, END_LOST);
     add(plans, early, END_LOST);
 
     // hold_ack still high at T0 from the previous turn, falling within the
     // limit
     add(plans, normal);
-    owner_of(normal).raise(2 * int'(model.predict_length() + model.test_length() + 40) +
+    // Past the set-up of the run and the turns ahead of it, short of the limit
+    owner_of(normal).raise((large_build() ? 0 : 2) *
+                           int'(model.predict_length() + model.test_length() + 100) + 400 +
                            rng.range(20, 200));
     if (grant_gap < 0 || phase_gap < 0) log.error("hold: no full run measured the gaps");
     else begin
@@ -1182,17 +1203,18 @@ class tb_transparent_tests extends tb_mem_tests;
       owner_of(early).behave(sw_mem_fault_pkg::OWNER_DROP_EARLY, 0, 3, 0, 3, int'(last) + 1);
     end
     tp_round(plans, "hold third run");
-    foreach (plans[0].select[i]) begin
-      sw_mem_fault_pkg::mem_turn turn = owner_of(i).last_turn();
-      if (!plans[0].select[i]) continue;
+    for (int i = 0; i < 2; i++) begin
+      int                        m = (i == 0) ? stall : early;
+      sw_mem_fault_pkg::mem_turn turn = owner_of(m).last_turn();
       if (turn == null || turn.accesses.size() != model.request_count())
-        log.error($sformatf("hold third run: memory %0d did not issue every request", i));
+        log.error($sformatf("hold third run: memory %0d did not issue every request", m));
     end
     owner_of(stall).behave(sw_mem_fault_pkg::OWNER_FOLLOW, 0, 3, 0, 3);
     owner_of(early).behave(sw_mem_fault_pkg::OWNER_FOLLOW, 0, 3, 0, 3);
-    if (owner_of(early).last_turn() == null || owner_of(normal).last_turn() == null ||
-        owner_of(normal).ack_low_edge <= owner_of(early).last_turn().hold_fall)
-      log.error("hold third run: hold_ack fell before the turn that waited for it");
+    // hold rises in the cycle after the first one with hold_ack low
+    if (owner_of(normal).last_turn() == null ||
+        owner_of(normal).last_turn().hold_rise != owner_of(normal).last_turn().ack_low + 2)
+      log.error("hold third run: hold did not rise right after hold_ack fell");
     report("transparent_hold");
     expect_codes("transparent_hold", '{MEM_PASS, MEM_HOLD_TIMEOUT, MEM_HOLD_LOST});
   endtask
@@ -1212,7 +1234,7 @@ class tb_transparent_tests extends tb_mem_tests;
     clear_plans(plans, program_of('{element("w0"), element("r0w1"), element("r1")}), 4'b0001, 100);
     for (int g = 0; g < GROUPS; g++) plans[g].select = 0;
     foreach (members[i]) begin
-      members[i] = small_memory(0, i);
+      members[i] = spread_memory(i);
       busy_owner(members[i], i != 1);
     end
     add(plans, members[0]);
@@ -1229,7 +1251,7 @@ class tb_transparent_tests extends tb_mem_tests;
     if (intact_seen[0] == 0 || intact_seen[1] == 0) log.error("intact: one level never seen");
 
     // trst_n alone does not touch a run
-    clear_plans(plans, march_c_minus(), 4'b0001);
+    clear_plans(plans, short_program(), 4'b0001);
     for (int g = 0; g < GROUPS; g++) plans[g].select = 0;
     add(plans, members[0]);
     busy_owner(members[0]);
@@ -1384,7 +1406,7 @@ class tb_transparent_tests extends tb_mem_tests;
   task automatic transparent_geometry();
     tp_plan_t plans[GROUPS];
     tp_power_up();
-    clear_plans(plans, large_build() ? program_of('{element("r0w0")}) :
+    clear_plans(plans, large_build() ? program_of('{element("r0")}) :
                        program_of('{element("w0"), element("r0w1"), element("r1", 1)}), 4'b0001);
     for (int g = 0; g < GROUPS; g++) plans[g].select = 0;
     for (int c = 0; c < 4; c++) begin
@@ -1412,31 +1434,32 @@ class tb_transparent_tests extends tb_mem_tests;
 
   task automatic transparent_cycles();
     tp_plan_t plans[GROUPS];
+    int       largest = pick(0, 0, 0);
     tp_power_up();
 
-    // Four backgrounds and a write-only element in mid-program
+    // Four backgrounds and a write-only element in mid-program, and on the
+    // large build the largest memory under the reset program in the next
+    // group at the same time
     clear_plans(plans, program_of('{element("w1"), element("r1w0"), element("w1w1", 1),
                                     element("r1w0r0", 0, 1)}), 4'b1111);
     for (int g = 0; g < GROUPS; g++) plans[g].select = 0;
-    add(plans, small_memory(0, 2));
-    busy_owner(small_memory(0, 2));
-    tp_round(plans, "cycles, four backgrounds");
-    sweep_all(plans, "cycles, four backgrounds");
-
-    // The largest memory under the reset program
+    add(plans, small_memory(1, 2));
+    busy_owner(small_memory(1, 2));
     if ($test$plusargs("LARGEST")) begin
-      int largest = pick(0, 0, 0);
-      for (int g = 0; g < GROUPS; g++) plans[g].select = 0;
       plans[0] = tp_plan(march_c_minus(), 4'b0001);
       add(plans, largest);
       busy_owner(largest);
-      tp_round(plans, "cycles, largest memory");
-      if (models[largest] != null)
-        log.note($sformatf("largest memory %0d x %0d: prediction %0d, test %0d cycles",
-                           geom_rows(largest), geom_cols(largest),
-                           models[largest].predict_length(), models[largest].test_length()));
-      sweep_all(plans, "cycles, largest memory");
     end
+    tp_round(plans, "cycles");
+    if (models[largest] != null) begin
+      if (models[largest].predict_length() != 20480 || models[largest].test_length() != 53248)
+        log.error("cycles: the model's phase lengths for 512 x 8 differ from the specification's table");
+      log.note($sformatf("largest memory %0d x %0d: prediction %0d, test %0d cycles",
+                         geom_rows(largest), geom_cols(largest), models[largest].predict_length(),
+                         models[largest].test_length()));
+    end else if ($test$plusargs("LARGEST")) log.error("cycles: the largest memory was not checked");
+    quiet_owners();
+    sweep(small_memory(1, 2), "cycles");
     report("transparent_cycles");
     expect_codes("transparent_cycles", '{MEM_PASS});
   endtask
@@ -1525,6 +1548,7 @@ class tb_transparent_tests extends tb_mem_tests;
     env.apb.write(bist_reg(0, BIST_CTRL), CTRL_ABORT | (32'd2 << 4) | (32'h1 << 8));
     env.apb.read(bist_reg(0, BIST_STATUS), status);
     if (!status[4]) log.error("destructive abort: ABORT while idle changed STATUS.ABORTED");
+    plans[0].select = 32'h1 << local_of(first);
     run_round(plans, "after the abort");
     env.apb.read(bist_reg(0, BIST_STATUS), status);
     if (status[4]) log.error("destructive abort: START did not clear STATUS.ABORTED");

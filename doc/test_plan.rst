@@ -1282,7 +1282,11 @@ cycles before PREADY of the ABORT write (section 18.9). The phase lengths must e
 and the turn's events must fall in the ranges of section 18.8.5. After every
 run the test compares RESULT, STATUS, TSUMMARY, SUMMARY, FAILS,
 INTERMITTENTS, SIG_PREDICT, SIG_TEST, CTRL and IRQ_STATUS of each group, and
-the repair ports, with the model. It then reads every word of each tested
+the repair ports, with the model. While a run goes on, STATUS is polled and
+PHASE must read 12 to 15, or 1, 2 or 11 between and after the turns. Section
+18.9 names the latter the selection and finishing values, which the test
+takes as 1 and 2 (select and set up the memory) and 11. The test then reads
+every word of each tested
 memory through the owner's port, which must return what the owner holds or,
 on a faulty memory, what the model's copy reads.
 

@@ -59,6 +59,9 @@ class tb_transparent_tests extends tb_mem_tests;
   int                  tp_seen    [10];
   int                  abort_seen [10];
   int                  intact_seen[2];
+  int                  phase_seen [16];
+  int                  raise_memory = -1;
+  int                  raise_cycles;
 
   // Cycles in the owners' numbering: a request logged at edge e was issued
   // in cycle e - 1, and hold_ack set at edge e is high in cycle e.
@@ -509,6 +512,11 @@ class tb_transparent_tests extends tb_mem_tests;
       env.apb.write(bist_reg(g, BIST_CTRL), ctrl_of(plans[g]) | CTRL_START);
     end
 
+    if (raise_memory >= 0) begin
+      owner_of(raise_memory).raise(raise_cycles);
+      raise_memory = -1;
+    end
+
     // The abort write must not wait behind a STATUS poll, so the poll
     // starts once it has gone out
     if (abort_point != ABORT_NONE) begin
@@ -517,8 +525,20 @@ class tb_transparent_tests extends tb_mem_tests;
     end
     for (int g = 0; g < GROUPS; g++) begin
       bit [31:0] status;
+      longint    limit = tp_budget(plans[g], g);
+      longint    polled = env.cycle;
       if (plans[g].select == 0) continue;
-      wait_group_idle(g, int'(tp_budget(plans[g], g)), status);
+      // A transparent run shows PHASE 12 to 15 in a turn, and between and
+      // after the turns the selection (1 and 2) and finishing (11) values
+      do begin
+        env.apb.read(bist_reg(g, BIST_STATUS), status);
+        if (status[0] && !(status[19:16] inside {1, 2, 11, 12, 13, 14, 15}))
+          log.error($sformatf("%s: group %0d STATUS.PHASE %0d in a transparent run", what, g,
+                              status[19:16]));
+        if (status[0]) phase_seen[status[19:16]]++;
+      end while ((status[0] || !status[1]) && env.cycle - polled < limit);
+      if (status[0] || !status[1])
+        log.error($sformatf("%s: group %0d still busy after %0d cycles", what, g, limit));
     end
     log.note($sformatf("%s: all groups done after %0d cycles", what, env.cycle - begun));
 
@@ -871,6 +891,8 @@ class tb_transparent_tests extends tb_mem_tests;
   endfunction
 
   function void report(string what);
+    if (phase_seen[13] == 0 || phase_seen[14] == 0)
+      log.error($sformatf("%s: STATUS.PHASE never read PREDICT and TEST in a run", what));
     log.note($sformatf(
              "%s: PASS %0d FAIL %0d HOLD_TIMEOUT %0d HOLD_LOST %0d ABORTED %0d, intact high %0d low %0d",
              what, tp_seen[MEM_PASS], tp_seen[MEM_FAIL], tp_seen[MEM_HOLD_TIMEOUT],
@@ -1192,10 +1214,10 @@ class tb_transparent_tests extends tb_mem_tests;
     // hold_ack still high at T0 from the previous turn, falling within the
     // limit
     add(plans, normal);
-    // Past the set-up of the run and the turns ahead of it, short of the limit
-    owner_of(normal).raise((large_build() ? 0 : 2) *
-                           int'(model.predict_length() + model.test_length() + 100) + 400 +
-                           rng.range(20, 200));
+    // Raised as the run starts, past the turns ahead of it, short of the limit
+    raise_memory = normal;
+    raise_cycles = (large_build() ? 0 : 2) * int'(model.predict_length() + model.test_length() + 100) +
+        rng.range(100, 300);
     if (grant_gap < 0 || phase_gap < 0) log.error("hold: no full run measured the gaps");
     else begin
       longint last = grant_gap + model.predict_length() - 1 + phase_gap + model.test_length() - 1;

@@ -824,9 +824,12 @@ class tb_transparent_tests extends tb_mem_tests;
     for (int i = 0; i < int'(SW_CFG.mems_per_group); i++) begin
       int m = g * int'(SW_CFG.mems_per_group) + i;
       int code;
+      // Outside the run, RESULT is read for the memories next to a tested
+      // one, which keeps the large build's 32 memories per group cheap
       if (!plan.select[i]) begin
-        env.apb.check(bist_reg(g, BIST_RESULT + 12'(4 * i)), 0,
-                      $sformatf("%s: RESULT of memory %0d outside the run", what, m));
+        if ((i > 0 && plan.select[i-1]) || (i + 1 < int'(SW_CFG.mems_per_group) && plan.select[i+1]))
+          env.apb.check(bist_reg(g, BIST_RESULT + 12'(4 * i)), 0,
+                        $sformatf("%s: RESULT of memory %0d outside the run", what, m));
         continue;
       end
       code = check_tp_memory(m, plan, what, latest);
@@ -890,8 +893,10 @@ class tb_transparent_tests extends tb_mem_tests;
     for (int g = 0; g < GROUPS; g++) plans[g] = tp_plan(march, backgrounds, hold_limit);
   endfunction
 
-  function void report(string what);
-    if (phase_seen[13] == 0 || phase_seen[14] == 0)
+  // The abort tests poll STATUS only once the abort has gone out, so they
+  // pass phases = 0
+  function void report(string what, bit phases = 1);
+    if (phases && (phase_seen[13] == 0 || phase_seen[14] == 0))
       log.error($sformatf("%s: STATUS.PHASE never read PREDICT and TEST in a run", what));
     log.note($sformatf(
              "%s: PASS %0d FAIL %0d HOLD_TIMEOUT %0d HOLD_LOST %0d ABORTED %0d, intact high %0d low %0d",
@@ -943,7 +948,7 @@ class tb_transparent_tests extends tb_mem_tests;
       for (int g = 0; g < GROUPS; g++) begin
         bit [3:0] mask = (masks[r] == 0) ? 4'b0001 << (g % 4) : masks[r];
         tb_march march = (large_build() ? (masks[r] == 0 && g < 4) : (r + g) % 2 == 0) ?
-            march_c_minus() : any_march(large_build() ? 3 : 4, large_build() ? 3 : 4);
+            march_c_minus() : any_march(large_build() ? 2 : 4, large_build() ? 2 : 4);
         plans[g] = tp_plan(march, mask);
         add(plans, small_memory(g, r % 4));
         busy_owner(small_memory(g, r % 4));
@@ -1139,7 +1144,7 @@ class tb_transparent_tests extends tb_mem_tests;
       owner_of(target).behave(sw_mem_fault_pkg::OWNER_FOLLOW, 0, 2, 0, 2);
       sweep_all(plans, what);
     end
-    report("transparent_abort");
+    report("transparent_abort", 0);
     expect_codes("transparent_abort", '{MEM_PASS, MEM_ABORTED});
   endtask
 

@@ -1278,17 +1278,19 @@ each request from its phase's first request), both signatures, the result,
 is predicted from the rule of its ending: HOLD_LOST from the cycle in which
 ``hold_ack`` fell, an abort before the test phase from t_A, and an abort in
 the test phase from the element instance due in t_A + 1, where t_A is two
-cycles before PREADY of the ABORT write (section 18.9). The phase lengths must equal N_P and N_T of section 18.8.4,
-and the turn's events must fall in the ranges of section 18.8.5. After every
-run the test compares RESULT, STATUS, TSUMMARY, SUMMARY, FAILS,
-INTERMITTENTS, SIG_PREDICT, SIG_TEST, CTRL and IRQ_STATUS of each group, and
-the repair ports, with the model. While a run goes on, STATUS is polled and
-PHASE must read 12 to 15, or 1, 2 or 11 between and after the turns. Section
-18.9 names the latter the selection and finishing values, which the test
-takes as 1 and 2 (select and set up the memory) and 11. The test then reads
-every word of each tested
-memory through the owner's port, which must return what the owner holds or,
-on a faulty memory, what the model's copy reads.
+cycles before PREADY of the ABORT write (section 18.9). The phase lengths
+must equal N_P and N_T of section 18.8.4, and the turn's events must fall in
+the ranges of section 18.8.5.
+
+After every run the test compares STATUS, TSUMMARY, SUMMARY, FAILS,
+INTERMITTENTS, SIG_PREDICT, SIG_TEST, CTRL and IRQ_STATUS of each group, the
+RESULT of every tested memory and of its untested neighbours, and the repair
+ports, with the model. While a run goes on, STATUS is polled and PHASE must
+read 12 to 15, or 1, 2 or 11 between and after the turns. Section 18.9 names
+the latter the selection and finishing values, which the test takes as 1
+and 2 (select and set up the memory) and 11. The test then reads every word
+of each tested memory through the owner's port, which must return what the
+owner holds or, on a faulty memory, what the model's copy reads.
 
 The faults are those of section 2.1, placed by the fault functions of the
 memory model. Most runs use memories of 128 rows by 2 column groups, which

@@ -1522,6 +1522,11 @@ class tb_transparent_tests extends tb_mem_tests;
     model.spare_test();
     model.main_test();
     frozen = memory_state(second).accesses;
+
+    // hold_ack high on a memory of a destructive run is ignored
+    owner_of(first).behave(sw_mem_fault_pkg::OWNER_KEEP_HIGH, 0, 0, 0, 0);
+    owner_of(first).raise();
+    for (int m = 0; m < MEMS; m++) owner_of(m).clear_turns();
     env.apb.write(bist_reg(0, BIST_CTRL), (32'd2 << 4) | (32'h1 << 8) | CTRL_START);
 
     // Abort in the spare test of the second memory
@@ -1549,6 +1554,11 @@ class tb_transparent_tests extends tb_mem_tests;
                           status, local_of(second)));
     if (owner.last_test_edge - 1 != t_abort)
       log.error("destructive abort: a test access more than 10 cycles after the abort");
+
+    for (int m = 0; m < MEMS; m++)
+      if (owner_of(m).turns.size() != 0)
+        log.error($sformatf("destructive abort: hold rose on memory %0d", m));
+    owner_of(first).behave(sw_mem_fault_pkg::OWNER_FOLLOW, 0, 0, 0, 0);
 
     // Results: the first memory stands, the second is ABORTED before its
     // spare test ended, the third untested

@@ -272,8 +272,19 @@
 #define SW_BIST_STATUS_PHASE_SHIFT  16u
 #define SW_BIST_STATUS_PHASE_MASK   0x000F0000u
 
-/* STATUS.PHASE of a transparent run */
+/* STATUS.PHASE */
 #define SW_BIST_PHASE_IDLE          0u
+#define SW_BIST_PHASE_SELECT        1u
+#define SW_BIST_PHASE_SETUP         2u
+#define SW_BIST_PHASE_SPARE         3u
+#define SW_BIST_PHASE_BIRA_START    4u
+#define SW_BIST_PHASE_MAIN          5u
+#define SW_BIST_PHASE_ANALYZE       6u
+#define SW_BIST_PHASE_REPAIR        7u
+#define SW_BIST_PHASE_CHAIN_WAIT    8u
+#define SW_BIST_PHASE_VERIFY        9u
+#define SW_BIST_PHASE_RECORD        10u
+#define SW_BIST_PHASE_FINISH        11u
 #define SW_BIST_PHASE_HOLD_WAIT     12u
 #define SW_BIST_PHASE_PREDICT       13u
 #define SW_BIST_PHASE_TEST          14u
@@ -373,7 +384,7 @@
 #define SW_FUSE_ERRORS              0x010u
 #define SW_FUSE_LOAD_INFO           0x014u
 #define SW_FUSE_PROGRAM_INFO        0x018u
-#define SW_FUSE_REFUSED             0x01Cu
+#define SW_FUSE_LOAD_REFUSED        0x01Cu
 #define SW_FUSE_IMAGE_INDEX         0x020u
 #define SW_FUSE_IMAGE_LOW           0x024u
 #define SW_FUSE_IMAGE_HIGH          0x028u
@@ -417,8 +428,8 @@
 #define SW_FUSE_PI_HEADER_SHIFT     24u
 #define SW_FUSE_COUNT_MASK          0x000000FFu
 
-/* REFUSED */
-#define SW_FUSE_REFUSED_LOADS_MASK  0x000000FFu
+/* LOAD_REFUSED, saturating */
+#define SW_FUSE_LOAD_REFUSED_MASK   0x000000FFu
 
 #define SW_FUSE_IMAGE_INDEX_MASK    0x0000003Fu
 

@@ -1329,8 +1329,10 @@ with seed 1. The table lists the tests.
      - ABORT in the prediction phase, in each hold wait, in the last cycle
        of the limit, in the cycle ``hold_ack`` rises, in the test phase
        (followed by a second ABORT), at an element boundary, in the cycle
-       before the first test request and after the last test request, with
-       the memory after it left untested. Each ABORT after the first is
+       before the first test request and after the last test request, and
+       ahead of ``hold_ack`` falling while the abort completes an element
+       (HOLD_LOST), with the memory after it left untested. The large build
+       runs the first five points only. Each ABORT after the first is
        timed to its planned t_A, and STATUS must show DONE and ABORTED at
        the deadline of section 18.8.6
    * - ``transparent_hold``

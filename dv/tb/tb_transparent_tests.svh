@@ -44,7 +44,8 @@ class tb_transparent_tests extends tb_mem_tests;
     ABORT_FIRST_TEST,
     ABORT_LIMIT,
     ABORT_AT_GRANT,
-    ABORT_AFTER_LAST
+    ABORT_AFTER_LAST,
+    ABORT_THEN_LOST
   } abort_point_e;
 
   typedef struct {
@@ -57,7 +58,7 @@ class tb_transparent_tests extends tb_mem_tests;
   ending_e             ending     [MEMS];
   tb_transparent_model models     [MEMS];
   int                  tp_seen    [10];
-  int                  abort_seen [10];
+  int                  abort_seen [11];
   int                  intact_seen[2];
   int                  phase_seen [16];
   int                  raise_memory = -1;
@@ -429,6 +430,8 @@ class tb_transparent_tests extends tb_mem_tests;
                 ABORT_BOUNDARY:
                   t_abort = t_t + first_offset(abort_memory, plan, rng.range(1, order.size() - 1)) - 1;
                 ABORT_AFTER_LAST: t_abort = t_t + model.test_length();
+                // Ten cycles before the owner drops hold_ack
+                ABORT_THEN_LOST: t_abort = turn.ack_rise + owner.drop_after - 10;
                 default: t_abort = t_t + rng.range(20, int'(model.test_length()) / 2) - 1;
               endcase
             end
@@ -1090,7 +1093,7 @@ class tb_transparent_tests extends tb_mem_tests;
     tp_plan_t     plans[GROUPS];
     abort_point_e points[$] = '{ABORT_PREDICT, ABORT_WAIT_HIGH, ABORT_LIMIT, ABORT_AT_GRANT,
                                 ABORT_WAIT_LOW, ABORT_TEST, ABORT_BOUNDARY, ABORT_FIRST_TEST,
-                                ABORT_AFTER_LAST};
+                                ABORT_AFTER_LAST, ABORT_THEN_LOST};
     int           first = small_memory(0, 0);
     int           target = small_memory(0, 1);
     int           after = small_memory(0, 2);
@@ -1131,6 +1134,13 @@ class tb_transparent_tests extends tb_mem_tests;
           // The memory keeps PASS and the run ends after it
           ending[target] = END_RUN;
           ending[after] = END_NOT_TESTED;
+        end
+        ABORT_THEN_LOST: begin
+          // hold_ack falls while the abort completes the first test
+          // instance, and HOLD_LOST takes precedence
+          ending[target] = END_LOST;
+          owner_of(target).behave(sw_mem_fault_pkg::OWNER_DROP_EARLY, 0, 0, 0, 2,
+                                  int'(grant_gap + model.predict_length() - 1 + phase_gap) + 200);
         end
         default: ;
       endcase

@@ -1332,7 +1332,8 @@ with seed 1. The table lists the tests.
        before the first test request and after the last test request, and
        ahead of ``hold_ack`` falling while the abort completes an element
        (HOLD_LOST), with the memory after it left untested. The large build
-       runs the first five points only. Each ABORT after the first is
+       runs the points in the prediction phase, both hold waits, the test
+       phase and at a boundary only. Each ABORT after the first is
        timed to its planned t_A, and STATUS must show DONE and ABORTED at
        the deadline of section 18.8.6
    * - ``transparent_hold``

@@ -660,13 +660,14 @@ class tb_transparent_tests extends tb_mem_tests;
         if (!turn.intact) log.error({label, ": intact low as hold fell, nothing was written"});
         intact_seen[turn.intact]++;
         if (ending[m] == END_TIMEOUT && t_f - (turn.hold_rise - 1) != limit - 1)
-          log.error($sformatf("%s: hold fell %0d cycles after it rose, %0d after T0 + 1 for a limit of %0d",
-                              label, t_f - (turn.hold_rise - 1), limit - 1, limit));
+          log.error($sformatf("%s: hold fell %0d cycles after it rose, expected L - 1 = %0d",
+                              label, t_f - (turn.hold_rise - 1), limit - 1));
         if (ending[m] == END_ABORT) begin
           check_abort_cycle(label, t_f - 1);
           abort_latency = 1;
+          abort_seen[ABORT_WAIT_HIGH]++;
         end
-      end
+      end else if (ending[m] == END_ABORT) abort_seen[ABORT_WAIT_LOW]++;
       return (ending[m] == END_TIMEOUT) ? MEM_HOLD_TIMEOUT : MEM_ABORTED;
     end
     t_a = turn.ack_rise;
@@ -1150,11 +1151,13 @@ class tb_transparent_tests extends tb_mem_tests;
         log.note($sformatf("%s: hold low %0d cycles after t_A", what, abort_latency));
       if (points[p] != ABORT_PREDICT && points[p] != ABORT_WAIT_LOW && abort_planned < 0)
         log.error({what, ": the abort was not timed to a planned cycle"});
-      abort_seen[points[p]]++;
       owner_of(target).behave(sw_mem_fault_pkg::OWNER_FOLLOW, 0, 2, 0, 2);
       sweep_all(plans, what);
     end
     report("transparent_abort", 0);
+    if (abort_seen[ABORT_WAIT_LOW] == 0 || abort_seen[ABORT_WAIT_HIGH] == 0 ||
+        abort_seen[ABORT_PREDICT] == 0 || abort_seen[ABORT_TEST] == 0)
+      log.error("transparent_abort: a memory did not end aborted in each hold wait, the prediction and the test phase");
     expect_codes("transparent_abort", '{MEM_PASS, MEM_ABORTED});
   endtask
 

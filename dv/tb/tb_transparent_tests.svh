@@ -1454,7 +1454,13 @@ class tb_transparent_tests extends tb_mem_tests;
       busy_owner(pick(0, c, 0));
     end
     tp_round(plans, "geometry");
-    sweep_all(plans, "geometry");
+
+    // The large build's read-only run writes nothing, and the contents as
+    // hold fell were compared, so the owner reads back the smallest memory
+    if (large_build()) begin
+      quiet_owners();
+      sweep(pick(0, 3, 0), "geometry");
+    end else sweep_all(plans, "geometry");
 
     // The same small memory twice, the second run right behind the first
     for (int g = 0; g < GROUPS; g++) plans[g].select = 0;

@@ -1294,7 +1294,10 @@ owner holds or, on a faulty memory, what the model's copy reads.
 
 The faults are those of section 2.1, placed by the fault functions of the
 memory model. Most runs use memories of 128 rows by 2 column groups, which
-are geometry class 3 (``CFG.geom_rows[3]``). ``transparent_abort`` and
+are geometry class 3 (``CFG.geom_rows[3]``). The tests use the first and
+the last group, so both groups of the small build and two of the eight of the
+large build. A large-build run costs about three times as much per cycle
+with all eight groups busy, which outweighs running more turns at once. ``transparent_abort`` and
 ``transparent_hold`` use the program (w0); up (r0, w1); down (r1, w0), which
 has an added read, gaps and a restore at 8 cycles per address. Every test runs on both builds
 with seed 1. The table lists the tests.
@@ -1306,24 +1309,22 @@ with seed 1. The table lists the tests.
    * - Test
      - Content
    * - ``transparent_keep``
-     - March C- on three memories per group (two on the large build) with
-       owner traffic, and a neighbour outside the run with traffic of its
-       own. Every word is read back through the owner
+     - March C- on three memories in each of two groups with owner traffic,
+       and a neighbour outside the run with traffic of its own. Every word is
+       read back through the owner
    * - ``transparent_programs``
      - March C- and random programs (reads expecting any datum, write-only
        and read-only elements, both orders) over each background alone and
        all four together, BACKGROUNDS of zero, and one write-only element
-       that issues nothing. On the large build the four backgrounds
-       together run random programs only
+       that issues nothing
    * - ``transparent_read_first``
      - A program that starts with a read over the solid and checkerboard
        backgrounds, and one whose read expects the inverse of the last
        write, each keeping every word (RT-1)
    * - ``transparent_faults``
      - Stuck-at, transition, coupling and intermittent faults in main cells
-       and in enabled spares, in two runs on the small build and one on the
-       large build, whose eight groups take every combination. Stuck-at and
-       transition faults must give FAIL, the others the result that the
+       and in enabled spares, eight memories in each of two runs. Stuck-at
+       and transition faults must give FAIL, the others the result that the
        model predicts
    * - ``transparent_abort``
      - ABORT in the prediction phase, in each hold wait, in the last cycle

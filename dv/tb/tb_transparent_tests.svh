@@ -296,12 +296,16 @@ class tb_transparent_tests extends tb_mem_tests;
     return GROUPS > 2;
   endfunction
 
-  // The n-th memory of the 128 x 2 class for a test that runs several
-  // memories in turn: one group on the small build, and on the large build
-  // a group each, so that the turns run at once
+  // The tests run the first and the last group. A large-build run costs
+  // about three times as much per cycle with eight groups busy as with two,
+  // which outweighs the shorter run.
+  function int tp_group(int index);
+    return (index == 0) ? 0 : GROUPS - 1;
+  endfunction
+
+  // The n-th memory of the 128 x 2 class, four to a group
   function int spread_memory(int index);
-    return large_build() ? small_memory(index % GROUPS, index / GROUPS) :
-                           small_memory(index / 4, index % 4);
+    return small_memory(tp_group(index / 4), index % 4);
   endfunction
 
   // The n-th memory of a group with 128 rows and 2 column groups
@@ -922,8 +926,9 @@ class tb_transparent_tests extends tb_mem_tests;
     tp_plan_t plans[GROUPS];
     tp_power_up();
     clear_plans(plans, march_c_minus(), 4'b0001);
-    for (int g = 0; g < GROUPS; g++) begin
-      for (int i = 0; i < (large_build() ? 2 : 3); i++) begin
+    for (int k = 0; k < 2; k++) begin
+      int g = tp_group(k);
+      for (int i = 0; i < 3; i++) begin
         add(plans, small_memory(g, i));
         busy_owner(small_memory(g, i));
       end
@@ -945,19 +950,15 @@ class tb_transparent_tests extends tb_mem_tests;
     tp_plan_t plans[GROUPS];
     bit [3:0] masks[$] = '{4'b0001, 4'b0010, 4'b0100, 4'b1000, 4'b1111};
     tp_power_up();
-    // The large build's eight groups take the four single backgrounds with
-    // March C- and with random programs in one run
-    if (large_build()) masks = '{4'b0000, 4'b1111};
     foreach (masks[r]) begin
-      for (int g = 0; g < GROUPS; g++) begin
-        bit [3:0] mask = (masks[r] == 0) ? 4'b0001 << (g % 4) : masks[r];
-        tb_march march = (large_build() ? (masks[r] == 0 && g < 4) : (r + g) % 2 == 0) ?
-            march_c_minus() : any_march(large_build() ? 2 : 4, large_build() ? 2 : 4);
-        plans[g] = tp_plan(march, mask);
+      for (int k = 0; k < 2; k++) begin
+        int      g = tp_group(k);
+        tb_march march = ((r + k) % 2 == 0) ? march_c_minus() : any_march(4, 4);
+        plans[g] = tp_plan(march, masks[r]);
         add(plans, small_memory(g, r % 4));
         busy_owner(small_memory(g, r % 4));
         log.note($sformatf("round %0d group %0d: %s, backgrounds %b", r, g, march.describe(),
-                           mask));
+                           masks[r]));
       end
       tp_round(plans, $sformatf("programs round %0d", r));
       sweep_all(plans, $sformatf("programs round %0d", r));
@@ -966,9 +967,10 @@ class tb_transparent_tests extends tb_mem_tests;
 
     // BACKGROUNDS of zero runs the solid background, and a single
     // write-only element over one background issues nothing
-    for (int g = 0; g < GROUPS; g++) begin
-      plans[g] = tp_plan((g % 2 == 0) ? short_program() : program_of('{element("w1w0")}),
-                         (g % 2 == 0) ? 4'b0000 : 4'b0100);
+    for (int k = 0; k < 2; k++) begin
+      int g = tp_group(k);
+      plans[g] = tp_plan((k == 0) ? short_program() : program_of('{element("w1w0")}),
+                         (k == 0) ? 4'b0000 : 4'b0100);
       add(plans, small_memory(g, 0));
       busy_owner(small_memory(g, 0));
     end
@@ -990,9 +992,10 @@ class tb_transparent_tests extends tb_mem_tests;
                                           element("r1")});
     tp_power_up();
     for (int round = 0; round < 2; round++) begin
-      for (int g = 0; g < GROUPS; g++) begin
+      for (int k = 0; k < 2; k++) begin
+        int g = tp_group(k);
         plans[g] = tp_plan(round == 0 ? read_first : inverse_read,
-                           round == 0 ? 4'b0011 : 4'b0100 << g % 2);
+                           round == 0 ? 4'b0011 : 4'b0100 << k);
         add(plans, small_memory(g, round));
         busy_owner(small_memory(g, round));
       end
@@ -1038,15 +1041,15 @@ class tb_transparent_tests extends tb_mem_tests;
     int                           detected = 0;
     int                           solid = 0;
     tp_power_up();
-    // The large build's eight groups take every kind in main cells and
-    // spares in one run with two memories each
-    for (int round = 0; round < (large_build() ? 1 : 2); round++) begin
+    // Two runs of two groups take every kind in main cells and in spares
+    for (int round = 0; round < 2; round++) begin
       clear_plans(plans, march_c_minus(), (round == 0) ? 4'b0001 : 4'b0010);
-      for (int g = 0; g < GROUPS; g++) begin
-        for (int i = 0; i < (large_build() ? 2 : 4); i++) begin
+      for (int k = 0; k < 2; k++) begin
+        int g = tp_group(k);
+        for (int i = 0; i < 4; i++) begin
           int m = small_memory(g, i);
-          int kind = large_build() ? (g + 2 * i) % 4 : (i + 2 * g + round) % 4;
-          bit spare = large_build() ? (g / 4 + i) % 2 : (g + round) % 2;
+          int kind = (i + 2 * k + round) % 4;
+          bit spare = (k + round) % 2;
           memory_state(m).clear_faults();
           clear_spares(m);
           fault_on(m, kinds[kind], spare);
@@ -1234,7 +1237,7 @@ class tb_transparent_tests extends tb_mem_tests;
     add(plans, normal);
     // Raised as the run starts, past the turns ahead of it, short of the limit
     raise_memory = normal;
-    raise_cycles = (large_build() ? 0 : 2) * int'(model.predict_length() + model.test_length() + 100) +
+    raise_cycles = 2 * int'(model.predict_length() + model.test_length() + 100) +
         rng.range(100, 300);
     if (grant_gap < 0 || phase_gap < 0) log.error("hold: no full run measured the gaps");
     else begin

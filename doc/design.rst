@@ -1131,7 +1131,7 @@ it. It raises no counter event. ``sw_record_t`` and ``sw_status_t`` carry CUT
 at bit 28 of the status header, and the egress keeps it in LAST_RECORD.
 
 11 Redundancy Analysis
-=====================
+======================
 
 ``sw_bira`` checks one choice of spare rows per cycle, in the order that the
 interface specification gives in its redundancy analysis section. The record

@@ -441,6 +441,8 @@ module sw_node #(
   logic [ CHAINS-1:0] s3_mask;
   logic [ CHAINS-1:0] s3_resp_enable;
   logic [ CHAINS-1:0] s3_scan_out;
+  logic [ CHAINS-1:0] s3_xmask;
+  logic [        1:0] s3_qlog;
   logic [  PAT_W-1:0] s3_index;
   logic [ENTRY_W-1:0] s3_entry;
 
@@ -499,6 +501,8 @@ module sw_node #(
     s3_mask        <= s2_mask;
     s3_resp_enable <= s2_resp_enable;
     s3_scan_out    <= core_rsp.scan_out;
+    s3_xmask       <= xmask[s2_bank];
+    s3_qlog        <= map_qlog[s2_bank];
     s3_index       <= s2_index;
     s3_entry       <= s2_entry;
     s3_bank        <= s2_bank;
@@ -532,8 +536,8 @@ module sw_node #(
       .shift         (s3_shift),
       .compress      (s3_compress),
       .scan_out      (s3_scan_out),
-      .xmask         (xmask[s3_bank]),
-      .qlog          (map_qlog[s3_bank]),
+      .xmask         (s3_xmask),
+      .qlog          (s3_qlog),
       .resp_enable   (s3_resp_enable),
       .expected      (s3_expected),
       .mask          (s3_mask),

@@ -1523,6 +1523,14 @@ package tb_bist_pkg;
       load_setup();
       transparent_run(expected, -1, "read of the inverse:");
 
+      // A read-only element keeps the inverted boundary state, so the restore runs
+      program_word[0] = 20'h0_0101;
+      program_word[1] = 20'h0_0C02;
+      program_word[2] = 20'h0_0201;
+      backgrounds = 4'b0001;
+      load_setup();
+      transparent_run(expected, -1, "read-only element after an inverting write:");
+
       // A write-only element in the middle and all four backgrounds
       pick_memories(1);
       default_program();

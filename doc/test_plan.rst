@@ -1331,8 +1331,8 @@ with seed 1. The table lists the tests.
        of the limit, in the cycle ``hold_ack`` rises, in the test phase
        (followed by a second ABORT), at an element boundary, in the cycle
        before the first test request and after the last test request, and
-       ahead of ``hold_ack`` falling while the abort completes an element
-       (HOLD_LOST), with the memory after it left untested. The large build
+       in the cycle in which ``hold_ack`` falls (HOLD_LOST), with the memory
+       after it left untested. The large build
        runs the points in the prediction phase, both hold waits, the test
        phase and at a boundary only. Each ABORT after the first is
        timed to its planned t_A, and STATUS must show DONE and ABORTED at

@@ -434,8 +434,8 @@ class tb_transparent_tests extends tb_mem_tests;
                 ABORT_BOUNDARY:
                   t_abort = t_t + first_offset(abort_memory, plan, rng.range(1, order.size() - 1)) - 1;
                 ABORT_AFTER_LAST: t_abort = t_t + model.test_length();
-                // Ten cycles before the owner drops hold_ack
-                ABORT_THEN_LOST: t_abort = turn.ack_rise + owner.drop_after - 10;
+                // In the cycle in which the owner drops hold_ack
+                ABORT_THEN_LOST: t_abort = turn.ack_rise + owner.drop_after;
                 default: t_abort = t_t + rng.range(20, int'(model.test_length()) / 2) - 1;
               endcase
             end
@@ -708,6 +708,9 @@ class tb_transparent_tests extends tb_mem_tests;
                               t_f - turn.ack_drop));
         model.run(allowed);
         code = MEM_HOLD_LOST;
+        if (abort_sent && abort_memory == m && abort_planned >= 0 && abort_cycle() != abort_planned)
+          log.error($sformatf("%s: t_A %0d cycles from the planned cycle", label,
+                              abort_cycle() - abort_planned));
       end
       END_ABORT: begin
         code = MEM_ABORTED;
@@ -1140,8 +1143,8 @@ class tb_transparent_tests extends tb_mem_tests;
           ending[after] = END_NOT_TESTED;
         end
         ABORT_THEN_LOST: begin
-          // hold_ack falls while the abort completes the first test
-          // instance, and HOLD_LOST takes precedence
+          // hold_ack falls in t_A in the first test instance, and
+          // HOLD_LOST takes precedence
           ending[target] = END_LOST;
           owner_of(target).behave(sw_mem_fault_pkg::OWNER_DROP_EARLY, 0, 0, 0, 2,
                                   int'(grant_gap + model.predict_length() - 1 + phase_gap) + 200);

@@ -1,7 +1,8 @@
 # Soapwort-PSN
 
 Soapwort-PSN is a packetized scan and memory-repair subsystem for automotive
-radar chips. This is release 1.0 with scan compression added in the nodes.
+radar chips. This is release 1.0 with scan compression added in the nodes
+and a transparent in-field March test added in the BIST groups.
 A tester sends frames of scan packets over
 a 32-bit (large build) or 8-bit (small build) packet bus. Every scan node
 takes its slot of each packet, shifts its core's chains, compares the
@@ -43,7 +44,10 @@ and keep the repair image in fuses.
   compactor returns 1, 2, 4 or 8 outputs, at most CH_MAX. Nodes in the
   compressed stream and compressed compare modes share a bank with stream
   and compare nodes at the same latencies. The X-mask is a bank register, so
-  a node can join with a new mask while the other bank is in use.
+  a node can join with a new mask while the other bank is in use. Each node
+  holds its own X-masks of both banks, and the slot scheduler accepts or
+  refuses every X-mask write under the bank rules and forwards it to the
+  nodes on one narrow write bus.
 - Per-chain and per-output saturating fail counts and a 32-entry fail log per
   node whose entries say whether they hold chain or output fails, committed
   only for frames that passed their CRC.
@@ -63,7 +67,15 @@ and keep the repair image in fuses.
 - Eight (large) or two (small) BIST groups with a microcoded March sequencer,
   repeat-to-confirm, redundancy analysis (BIRA) over two spare rows and two
   spare column groups, and repair register chains that drive every memory's
-  repair port.
+  repair port. CTRL.ABORT ends a run in either mode.
+- A transparent in-field March test that keeps memory contents. The group
+  takes each memory from its functional owner by a four-phase hold
+  handshake with one programmable limit, runs a prediction phase and the
+  March program transformed so that every word ends at its starting value,
+  compares two 32-bit signatures, and gives the memory back with `intact`
+  telling the owner whether its contents survived. A fuse load is refused
+  while any group runs it, and an abort completes the element and restores
+  the contents.
 - A fuse controller that keeps the repair image in two SEC-DED protected
   copies, loads it at power-up, falls back to copy B header by header,
   appends later repairs and passes over a header that a cut programming run
@@ -136,6 +148,7 @@ behind each step, and their versions, are listed in `tools/README.rst`.
 | `make powerup`    | Full-image power-up repair time on the large build         | no    |
 | `make bira-rate`  | Redundancy analysis repair rate over 2,400 random maps     | no    |
 | `make mem-campaign` | Memory repair rate over random fault maps at the top level, small build | no |
+| `make infield-campaign` | Transparent and destructive March tests over the same random contents and fault maps, small build (`INFIELD_MAPS`, default 400) | no |
 | `make model`      | Murphi models of the frame link and capture window         | no    |
 | `make coverage`   | Line and branch coverage in Verilator, and cover points    | yes   |
 | `make formal`     | Proofs of framer relock, slot bit accounting in every mode and node mode lockstep | yes |
@@ -383,10 +396,14 @@ check, or a weakness found by a probe or by reasoning.
     glitches on clocks and resets and clock crossings are not checked. Every
     proof is one-way (each power-up of the netlist acts as one of the RTL),
     with registers free rather than paired (`make equiv`).
-27. The register race tests (`bank_write_at_accept`, `clear_with_commit`)
-    sweep a write over a fixed range of cycles around the event, and a clear
-    that lands ahead of a frame's compare can only be told from one that
-    lands after it by the order of the outcomes over the sweep.
+27. The register race tests (`bank_write_at_accept`, `clear_with_commit`,
+    `xmask_write_at_accept`, `bank_write_in_validation`) sweep a write over
+    a fixed range of cycles around the event, and a clear that lands ahead
+    of a frame's compare can only be told from one that lands after it by
+    the order of the outcomes over the sweep. The X-mask and validation
+    sweeps find the header acceptance and the end of validation only from
+    the order of the outcomes, compared with a BANK_LIMIT or BANK_L write
+    swept in the same way.
 28. Synthesis estimates every wire from the area of the whole top, which
     makes its setup figures pessimistic for a large top: the small build has
     -0.032 ns of slack with that estimate and 4.640 ns without wires
@@ -516,10 +533,12 @@ check, or a weakness found by a probe or by reasoning.
     cores that break A_MAX. It fires on a core that holds `capture_ack` past
     T_TO while the next capture command clears the timeout with a shift in
     flight. The testbench cores keep within A_MAX.
-47. The X-masks of both banks (C_MAX bits per node and bank) are held in the
-    slot scheduler and carried to the nodes. The scheduler grew from 23,298
-    to 59,019 cells in the large build (`make synth-large`), and 6,144 of its
-    flops hold X-mask bits.
+47. The scan node alone misses `clk` by 0.734 ns at 19 endpoints in
+    `make synth-unit UNIT=sw_node` (commit 9b0cd26, 0.129 ns before the
+    X-masks moved into the node), on paths from its input ports through the
+    map end and remaining pattern length adders, whose RTL did not change.
+    Synthesis of the node alone times its ports against the chip's port
+    budget, and the node meets `clk` in `make synth-large`.
 48. A compressed node with a chain count of zero still has a slot of
     max(m, q) or m + 2q bits. A lower node that overlaps it therefore fails
     rule 5 before the node itself fails rule 3, where an uncompressed node
@@ -539,7 +558,53 @@ check, or a weakness found by a probe or by reasoning.
     no difference at a port, because the stored PSNs are new registers. The
     node's remaining pattern length change is proved equal to the node
     before it on both builds (`make equiv`, synthesis document, section 5).
-51. No test writes a bank register or commits a bank while its validation
-    runs, commits both banks in one write while one of them is refused, or
-    clears a node in the cycle in which it counts a FIRST frame (interface
-    specification, sections 5.3 and 9.3).
+51. A clear in the cycle in which a node counts a FIRST frame (interface
+    specification, section 9.3) cannot be placed in one cycle from the
+    ports, so only the node unit testbench (`node_small`, `node_large`)
+    drives it, from three cycles before to three after. The other races of
+    sections 5.3 and 9.3 are driven at the top level on both builds: a bank
+    register write, an X-mask write or a commit while validation runs
+    (`bank_write_in_validation`), a commit of both banks while one is in
+    use or busy (`commit_both_one_refused`) and ERR_NODE after a failure of
+    rule 1 or 2 (`err_node_early_rules`), and in the scheduler unit
+    testbench.
+52. The interface specification does not give the length of a bank's
+    validation (only a bound of 256 cycles; 39 cycles were measured on the
+    small build and 113 on the large), the cycle in which a register write
+    takes effect relative to PREADY, when BANK_DONE is set, whether a bank
+    register write clears ERR and ERR_NODE, or ERR_NODE after a validation
+    that passes. The race tests compare outcomes with each other and check
+    none of these.
+53. After an abort in the test phase of a transparent run, `intact` is high
+    once the restore element has run, but the signatures are not compared,
+    so a faulty cell can leave a word changed with `intact` high
+    (interface specification, section 18.8.6).
+54. Where `hold_ack` falls after the last test request while `hold` is
+    still high, the memory ends HOLD_LOST with `intact` low, although every
+    word was restored (section 18.8.1).
+55. `hold_ack` reaches the BIST group's request registers without a
+    register of its own, so that a fall stops the next request. The owner
+    must drive it from a flop.
+56. A transparent run misses a fault that corrupts reads of the test phase
+    only by signature aliasing, with a probability of about 2^-32. A
+    reset of `rst_n` in mid-test leaves the memory's contents not
+    guaranteed, and every repair register clears until the power-up load
+    ends (section 18.8.8).
+57. These transparent and abort meetings of section 18.12 are not driven by
+    any test: an ABORT in the cycle a memory's record is written or taking
+    effect once BUSY has cleared, a second ABORT while an abort completes,
+    a LOAD and a START from the APB port and the TAP at once, an ABORT sent
+    through the TAP during `trst_n`, a destructive abort during the main
+    test (RESULT's spare bits and fail counts taken before it), and BUSY
+    clearing within M + 4 cycles at a normal end.
+58. The cover point `c_tp_abort_boundary` takes an abort at the first or
+    last address of an element as an abort at an element boundary, because
+    the boundary itself is not seen at the ports. The transparent tests
+    accept STATUS.PHASE 1, 2 or 11 between two memories' turns, which
+    section 18.9 does not name.
+59. `make infield-campaign` uses March C- with one random background, which
+    detects every injected fault in both modes (100 %), so its figure does
+    not tell the transparent run from the destructive one.
+60. The top-level model of destructive runs issues nothing for a
+    BACKGROUNDS of zero, while section 18.4 now runs the solid background.
+    No destructive test writes zero.

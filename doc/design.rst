@@ -531,8 +531,12 @@ position receives at most one channel in the tables, so no XOR is needed for
 the injection itself. The expected value and mask of output j are taken from
 slot bits m + 2j and m + 2j + 1 by a shift over m, and travel in the low
 CH_MAX bits of the stage 2 and stage 3 expected and mask registers. The
-X-mask of the shift's bank is read at stage 3 from the node's own X-mask
-registers (section 3.6.2), which do not change while the bank is in use.
+X-mask and q of the shift's bank are selected from the node's own X-mask and
+map registers (section 3.6.2) with the stage 2 bank and registered into
+stage 3, which is safe because neither changes while the bank is in use. A
+select by the stage 3 bank put the bank bit's fan-out in front of the
+compactor, the compare and the fail log write and missed the clock by
+0.291 ns in ``make synth-large``.
 
 The following table gives the XOR levels that compression adds to each path,
 for the large build and the small build.

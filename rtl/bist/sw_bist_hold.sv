@@ -26,14 +26,15 @@ module sw_bist_hold (
   // hold_ack low and the wait for its rise.
   logic [15:0] elapsed;
 
+  // The count is one in the first cycle of the turn
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) elapsed <= '0;
+    if (!rst_n) elapsed <= 16'd1;
     else if (waiting) elapsed <= elapsed + 1'b1;
-    else elapsed <= '0;
+    else elapsed <= 16'd1;
   end
 
   assign granted = waiting && hold && hold_ack;
-  assign timeout = waiting && !granted && (elapsed == limit - 1'b1);
+  assign timeout = waiting && !granted && (elapsed == limit);
   assign lost = running && hold && !hold_ack;
 
   // --------------------------------------------------------------------------
@@ -65,7 +66,7 @@ module sw_bist_hold (
   a_intact_as_hold_falls :
   assert property (@(posedge clk) disable iff (!rst_n) intact |-> !hold && $past(hold));
   a_wait_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) waiting |-> elapsed < limit);
+  assert property (@(posedge clk) disable iff (!rst_n) waiting |-> elapsed <= limit);
   a_lost_needs_hold :
   assert property (@(posedge clk) disable iff (!rst_n) lost |-> hold && !granted);
 `endif

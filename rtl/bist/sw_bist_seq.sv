@@ -81,6 +81,8 @@ module sw_bist_seq
   logic                     wind_up;
   logic                     gap;
   position_t                pos_f;
+  logic      [    OP_W-1:0] fail_elem_count;
+  logic      [        11:0] fail_elem_ops;
   logic                     take_start;
   logic                     load_fail;
   logic                     advance;
@@ -120,40 +122,42 @@ module sw_bist_seq
   end
 
   sw_bist_walk u_walk (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (take_start),
-      .mode          (mode),
-      .rows          (rows),
-      .cols          (cols),
-      .program_word  (program_word),
-      .backgrounds   (backgrounds),
-      .transparent   (transparent),
-      .predict       (predict),
-      .load_fail     (load_fail),
-      .fail_pos      (pos_f),
-      .advance       (advance),
-      .pos           (pos),
-      .restore_needed(restore_needed),
-      .wind_up       (wind_up || abort_run),
-      .start_empty   (start_empty),
-      .predict_end   (predict_end),
-      .next_end      (next_end),
-      .run_rows      (run_rows),
-      .run_cols      (run_cols),
-      .start_d0_bg   (start_d0_bg),
-      .start_d0_inv  (start_d0_inv),
-      .d0_bg         (d0_bg),
-      .d0_inv        (d0_inv),
-      .op_write      (op_write),
-      .op_inverse    (op_inverse),
-      .op_first      (op_first),
-      .op_written    (op_written),
-      .op_written_inv(op_written_inv),
-      .gap_next      (gap_next),
-      .elem_end      (elem_end),
-      .elem_write    (elem_write),
-      .elem_inv      (elem_inv)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (take_start),
+      .mode           (mode),
+      .rows           (rows),
+      .cols           (cols),
+      .program_word   (program_word),
+      .backgrounds    (backgrounds),
+      .transparent    (transparent),
+      .predict        (predict),
+      .load_fail      (load_fail),
+      .fail_pos       (pos_f),
+      .fail_elem_count(fail_elem_count),
+      .fail_elem_ops  (fail_elem_ops),
+      .advance        (advance),
+      .pos            (pos),
+      .restore_needed (restore_needed),
+      .wind_up        (wind_up || abort_run),
+      .start_empty    (start_empty),
+      .predict_end    (predict_end),
+      .next_end       (next_end),
+      .run_rows       (run_rows),
+      .run_cols       (run_cols),
+      .start_d0_bg    (start_d0_bg),
+      .start_d0_inv   (start_d0_inv),
+      .d0_bg          (d0_bg),
+      .d0_inv         (d0_inv),
+      .op_write       (op_write),
+      .op_inverse     (op_inverse),
+      .op_first       (op_first),
+      .op_written     (op_written),
+      .op_written_inv (op_written_inv),
+      .gap_next       (gap_next),
+      .elem_end       (elem_end),
+      .elem_write     (elem_write),
+      .elem_inv       (elem_inv)
   );
 
   // --------------------------------------------------------------------------
@@ -410,8 +414,8 @@ module sw_bist_seq
           end else if (detect) begin
             state      <= ST_CONFIRM;
             fail_pos   <= pos_f;
-            fail_count <= program_word[pos_f.elem][OP_W-1:0];
-            fail_ops   <= program_word[pos_f.elem][ELEM_W-1:8];
+            fail_count <= fail_elem_count;
+            fail_ops   <= fail_elem_ops;
             conf_rep   <= '0;
             conf_op    <= '0;
             rep_failed <= '0;

@@ -20,6 +20,8 @@ module sw_bist_walk
     input  logic                                 predict,
     input  logic                                 load_fail,
     input  position_t                            fail_pos,
+    output logic      [    OP_W-1:0]             fail_elem_count,
+    output logic      [        11:0]             fail_elem_ops,
     input  logic                                 advance,
     output position_t                            pos,
     input  logic                                 restore_needed,
@@ -144,11 +146,9 @@ module sw_bist_walk
   logic [ REGIONS-1:0][RIDX_W-1:0] row_last;
   logic [ REGIONS-1:0][CIDX_W-1:0] col_last;
   logic [REGION_W-1:0]             final_region;
-  logic [  MODE_W-1:0]             run_mode;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_mode     <= MODE_MAIN;
       run_rows     <= '0;
       run_cols     <= '0;
       run_bgs      <= '0;
@@ -158,7 +158,6 @@ module sw_bist_walk
       d0_bg        <= '0;
       d0_inv       <= 1'b0;
     end else if (start) begin
-      run_mode    <= mode;
       run_rows    <= rows;
       run_cols    <= cols;
       run_bgs     <= backgrounds;
@@ -183,9 +182,29 @@ module sw_bist_walk
   assign start_pos = entry_of(
       mode, rows, cols, backgrounds, first_write_only, second_elem, first_down, second_down
   );
-  assign restart_pos = entry_of(
-      run_mode, run_rows, run_cols, run_bgs, first_write_only, second_elem, first_down, second_down
-  );
+  // The test phase starts where the prediction phase started
+  logic [BG_W-1:0] restart_second_bg;
+  logic            restart_down;
+
+  assign restart_second_bg = lowest_bg(run_bgs & ~(4'b0001 << d0_bg));
+
+  always_comb begin
+    restart_pos    = '0;
+    restart_pos.bg = d0_bg;
+    restart_down   = first_down;
+    if (first_write_only) begin
+      if (second_elem) begin
+        restart_pos.elem = ELEM_INDEX_W'(1);
+        restart_down     = second_down;
+      end else begin
+        restart_pos.bg = restart_second_bg;
+      end
+    end
+    if (restart_down) begin
+      restart_pos.row = row_last[0];
+      restart_pos.col = col_last[0];
+    end
+  end
 
   // One write-only element over one background issues nothing
   logic [BG_W:0] start_second_bg;
@@ -208,18 +227,16 @@ module sw_bist_walk
     logic            added;
     logic            down;
     logic            fast_col;
-    logic            last;
   } element_t;
 
   function automatic element_t element_of(logic [OP_W-1:0] count, logic [11:0] ops, logic down,
-                                          logic fast_col, logic last, logic with_read);
+                                          logic fast_col, logic with_read);
     element_t result;
     result.count    = count + OP_W'(with_read);
     result.ops      = ops;
     result.added    = with_read;
     result.down     = down;
     result.fast_col = fast_col;
-    result.last     = last;
     return result;
   endfunction
 
@@ -230,13 +247,7 @@ module sw_bist_walk
     result.count = OP_W'(2);
     result.ops   = {10'd0, inv, 1'b1};
     result.added = 1'b1;
-    result.last  = 1'b1;
     return result;
-  endfunction
-
-  function automatic logic last_of(logic [ELEMENTS-1:0][ELEM_W-1:0] words,
-                                   logic [ELEM_INDEX_W-1:0] elem);
-    return (elem == ELEM_INDEX_W'(ELEMENTS - 1)) || (words[elem+1'b1][OP_W-1:0] == '0);
   endfunction
 
   element_t                    cur;
@@ -249,36 +260,32 @@ module sw_bist_walk
   element_t                    second_elem_decoded;
   logic                        starting_transparent;
   logic     [ELEM_INDEX_W-1:0] following_index;
+  logic                        last_elem;
 
   assign following_index = pos.elem + 1'b1;
+  assign last_elem = (pos.elem == ELEM_INDEX_W'(ELEMENTS - 1)) ||
+      (program_word[following_index][OP_W-1:0] == '0);
 
   assign following_elem = element_of(
       program_word[following_index][OP_W-1:0],
       program_word[following_index][ELEM_W-1:8],
       program_word[following_index][4],
       program_word[following_index][5],
-      last_of(
-          program_word, following_index
-      ),
       transparent && program_word[following_index][8]
   );
   assign starting_transparent = start ? (mode == MODE_TRANSPARENT) : transparent;
   assign first_elem = element_of(
-      first_count,
-      first_ops,
-      first_down,
-      program_word[0][5],
-      !second_elem,
-      starting_transparent && first_ops[0]
+      first_count, first_ops, first_down, program_word[0][5], starting_transparent && first_ops[0]
   );
+
+  // The sequencer keeps the failing element for its confirm sequence
+  assign fail_elem_count = program_word[fail_pos.elem][OP_W-1:0];
+  assign fail_elem_ops = program_word[fail_pos.elem][ELEM_W-1:8];
   assign fail_elem = element_of(
-      program_word[fail_pos.elem][OP_W-1:0],
-      program_word[fail_pos.elem][ELEM_W-1:8],
+      fail_elem_count,
+      fail_elem_ops,
       program_word[fail_pos.elem][4],
       program_word[fail_pos.elem][5],
-      last_of(
-          program_word, fail_pos.elem
-      ),
       1'b0
   );
 
@@ -289,9 +296,6 @@ module sw_bist_walk
       program_word[1][ELEM_W-1:8],
       second_down,
       program_word[1][5],
-      last_of(
-          program_word, ELEM_INDEX_W'(1)
-      ),
       starting_transparent && program_word[1][8]
   );
   assign start_elem = start_pos.elem[0] ? second_elem_decoded : first_elem;
@@ -411,7 +415,7 @@ module sw_bist_walk
       next_pos.op  = '0;
       next_pos.row = step_row;
       next_pos.col = step_col;
-    end else if (transparent && (pos.restore || wind_up || (cur.last && !following_bg[BG_W]))) begin
+    end else if (transparent && (pos.restore || wind_up || (last_elem && !following_bg[BG_W]))) begin
       // After the last element, or the element an abort lets finish
       // The test phase starts over where the prediction phase ends
       if (!pos.restore && restore_needed) begin
@@ -426,7 +430,7 @@ module sw_bist_walk
       end else begin
         next_end = 1'b1;
       end
-    end else if (!cur.last) begin
+    end else if (!last_elem) begin
       next_pos.op   = '0;
       next_pos.elem = following_index;
       next_pos.row  = following_elem.down ? pos_row_last : '0;

@@ -474,7 +474,7 @@ class tb_tap_tests extends tb_test_base;
     tap_read(0, 20'h70034, value, 1);
     for (int g = 0; g < SW_CFG.num_groups; g++) begin
       tap_check(tap.group_mailbox(g), 20'h000, 32'h0000_0130, $sformatf("group %0d CTRL", g));
-      tap_read(tap.group_mailbox(g), 20'h030, value, 1);
+      tap_read(tap.group_mailbox(g), 20'h034, value, 1);
       tap_write(tap.group_mailbox(g), 20'h004, 32'hA5A5_0001, 1);
     end
 
@@ -484,7 +484,7 @@ class tb_tap_tests extends tb_test_base;
     cmd[0] = op(0, REG_ID);
     cmd[tap.node_mailbox(0)] = op(1, 'h104, 32'h0000_0321);
     cmd[last_node] = op(0, 'h000);
-    cmd[last_group] = op(0, 'h030);
+    cmd[last_group] = op(0, 'h034);
     tap.issue(cmd, length_ok);
     capture_checked(status, "capture right after the update");
     foreach (used[i]) check_busy(status[used[i]], used[i], 0, "capture right after the update");
@@ -507,7 +507,7 @@ class tb_tap_tests extends tb_test_base;
     cmd = new[tap.mailboxes];
     foreach (used[i]) cmd[used[i]] = op(0, (used[i] == 0) ? REG_ID : 20'h004);
     foreach (used[i]) if (used[i] > 0 && used[i] <= NODES) cmd[used[i]].offset = 20'h000;
-    foreach (used[i]) if (used[i] > NODES) cmd[used[i]].offset = 20'h030;
+    foreach (used[i]) if (used[i] > NODES) cmd[used[i]].offset = 20'h034;
     limit = used.size() * tap.rti_per_mailbox(WORST_BUS_LATENCY, CLK_PERIOD);
     for (int trial = 0; trial <= 10; trial++) begin
       int wait_edges = (trial < 10) ? trial * 6 : limit;
@@ -590,7 +590,7 @@ class tb_tap_tests extends tb_test_base;
     tap.set_sibs(next_open, length_ok);
     cmd = new[tap.mailboxes];
     foreach (used[i])
-      cmd[used[i]] = (used[i] == 0) ? op(0, REG_BUILD) : op(0, (used[i] <= NODES) ? 'h000 : 'h030);
+      cmd[used[i]] = (used[i] == 0) ? op(0, REG_BUILD) : op(0, (used[i] <= NODES) ? 'h000 : 'h034);
     tap.issue(cmd, length_ok);
     tap.rti(used.size() * tap.rti_per_mailbox(WORST_BUS_LATENCY, CLK_PERIOD));
     capture_checked(status, "after the specified Run-Test/Idle cycles");
@@ -645,7 +645,7 @@ class tb_tap_tests extends tb_test_base;
       cmd[0] = op(1, REG_SEQ_WINDOW, window);
       cmd[tap.node_mailbox(1)] = op(1, 'h108, length);
       cmd[tap.node_mailbox(NODES-1)] = op(1, 'h10C, length ^ 32'h5555);
-      cmd[tap.group_mailbox(0)] = op(1, 'h030, limit);
+      cmd[tap.group_mailbox(0)] = op(1, 'h034, limit);
       tap.issue(cmd, length_ok);
       capture_checked(status, what);
       foreach (used[i]) check_busy(status[used[i]], used[i], 0, what);
@@ -656,7 +656,7 @@ class tb_tap_tests extends tb_test_base;
       cmd[0] = op(0, REG_SEQ_WINDOW);
       cmd[tap.node_mailbox(1)] = op(0, 'h108);
       cmd[tap.node_mailbox(NODES-1)] = op(0, 'h10C);
-      cmd[tap.group_mailbox(0)] = op(0, 'h030);
+      cmd[tap.group_mailbox(0)] = op(0, 'h034);
       tap.issue(cmd, length_ok);
       cycles = used.size() * tap.rti_per_mailbox(WORST_BUS_LATENCY, CLK_PERIOD);
       tap.rti(cycles);

@@ -449,6 +449,95 @@ and holds no X-mask logic. The unit run times every input port 3.75 ns
 into the cycle. The routed ``node`` run of the same RTL has 4.018 ns of
 setup slack at the slow corner (section 6.4).
 
+4.3 Transparent test and closure runs
+-------------------------------------
+
+The table gives the whole builds before this change (commit ec4fda9, with
+the X-masks in the scheduler), after the framer and redundancy analysis
+timing changes of section 5 (commit 75dc222, small build only), with
+every change of the X-mask move and the transparent test merged (commit
+4b810f2), and on the final RTL (commit 8978b1d), which adds the node's
+stage 3 X-mask register and the BIST group's area change. Every figure
+comes from ``make synth-small`` or ``make synth-large``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Small, ec4fda9
+     - Small, 75dc222
+     - Small, 4b810f2
+     - Small, 8978b1d
+     - Large, ec4fda9
+     - Large, 4b810f2
+     - Large, eaae671
+     - Large, 8978b1d
+   * - Cells
+     - not kept
+     - 259,039
+     - 263,158
+     - 263,244
+     - 2,558,204
+     - 2,573,619
+     - 2,581,206
+     - 2,588,152
+   * - ``sw_bist_group`` (2 and 8 groups)
+     - not kept
+     - 18,636
+     - 21,909
+     - 21,622
+     - 98,659
+     - 112,218
+     - 112,376
+     - 111,408
+   * - ``sw_node`` (6 and 48 nodes)
+     - not kept
+     - not kept
+     - 153,997
+     - 154,504
+     - not kept
+     - 2,203,181
+     - 2,211,744
+     - 2,218,519
+   * - ``sw_slot_sched``
+     - not kept
+     - not kept
+     - 4,639
+     - 4,614
+     - not kept
+     - 30,531
+     - 30,485
+     - 30,408
+   * - Worst setup slack, ``clk`` (ns)
+     - -0.250
+     - 0.758
+     - 0.353
+     - 0.620
+     - 0.161
+     - -0.291
+     - -0.159
+     - 0.536
+
+Commit eaae671 is 4b810f2 with the node's stage 3 X-mask register. The
+BIST group grows by 16.0 % in the small build (21,622 against 18,636 cells
+on 75dc222, whose groups differ from release 1.0 only in the redundancy
+analysis record register) and by 12.9 % (111,408 against 98,659 on ec4fda9) in the large build, against a
+budget of 15 %. About 1,500 cells of each group are the transparent test's
+own logic (hold handshake and limit, tracked state, both signatures, the
+prediction phase and restore in the position advance, the result codes and
+TSUMMARY), which weighs more in the 16 memories of a small-build group.
+The second attempt (commit 4709a89) took about 100 cells from each group
+by decoding the failing element and the last-element flag from the
+position advance's multiplexers.
+
+The large build missed ``clk`` on 4b810f2 by 0.291 ns in a node, from the
+stage 3 bank bit through the X-mask select, the compactor and the compare
+into the fail log. The select now takes the stage 2 bank into a register
+(design document, section 3.6), and on eaae671 the worst path moved to the
+pin wait count of the in-system source into the framer's delay line
+(-0.159 ns at seven endpoints), whose RTL the change did not touch.
+On 8978b1d both builds meet ``clk`` with no failing endpoint, 0.620 ns (small) and 0.536 ns (large), with 4.701 ns and 4.687 ns without wires.
+
 5 Timing Closure
 ================
 

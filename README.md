@@ -172,18 +172,15 @@ Runs listed in `dv/known_failures.list` are reported apart and do not fail
 Each figure below names the make target that measured it. Targets from the
 requirements are shown beside the figure. Figures marked release 1.0 were
 measured on release 1.0 (commits a25bd69, f1d0cce, 903f7b7, c561b68 and
-58bc8f8, as recorded at the release) and come from units and runs that scan
-compression did not change. The other figures were measured with scan
-compression, on commit 4626b98 (synthesis, the `small`, `node` and
-`slot_sched` layouts and `make equiv`), on 75f684b (`make efficiency`,
-`make campaign` and the `shift_seq` layout, whose RTL differs from 4626b98
-only in one line of the node's register block that keeps a select one bit
-wide when CH_MAX is 1), on 6db0bd2 (the `node` layout made again) or on
-eddaf1f (the `.ci/run` figures: coverage, mutants and formal proofs, and
-the tests of `make test`), which differs from the landed commit only in
-documents, the list of run times, a node assertion dropped because the
-decompressor asserts the same, and when the format check lists its files. Since 4626b98 the RTL changed in
-whitespace, comments and assertions, and in no synthesized line.
+58bc8f8, as recorded at the release) and come from units and runs that the
+later work did not change. `make efficiency`, `make campaign` and the
+`shift_seq` layout were measured with scan compression on commit 75f684b,
+and the node equivalence on 6db0bd2. The framer's timing change since then
+was proved equal to the framer before it from reset (synthesis document,
+section 5), and these runs were not made again. The figures of the X-masks
+held in the nodes and of the transparent test name their commit. The
+`.ci/run` figures (coverage, mutants, formal proofs and the tests of `make
+test`) come from one run of `.ci/run` on commit @CICOMMIT@.
 
 | Figure                                   | Measured                     | Target        | Make target       |
 |------------------------------------------|------------------------------|---------------|-------------------|
@@ -194,10 +191,14 @@ whitespace, comments and assertions, and in no synthesized line.
 | BIRA repairs of maps that the exhaustive search can repair, unit testbench, release 1.0 | 1,630 of 1,630 (100 %), no unsafe repair | at least 99 % | `make bira-rate` |
 | Memory repair at the top level, small build, 1,007 random maps with fails, release 1.0 | 865 of 865 repairable maps repaired (100 %), no unsafe repair | at least 99 % | `make mem-campaign` |
 | Power-up repair, large build, full image (62 records), copy A uncorrectable in every word, read latency 150 cycles, release 1.0 | 9,960 cycles | within 12,000 cycles | `make powerup` |
-| Small build synthesis at the slow corner | 259,150 cells, 48,328 flops, 18 SRAM macros, worst `clk` setup slack -0.032 ns (two framer endpoints, 4.640 ns without wires), `tck` 9.754 ns | 0 ns or more (missed, known issue 1) | `make synth-small` |
-| Large build synthesis at the slow corner | 2,555,348 cells, 445,318 flops, 18 SRAM macros, worst `clk` setup slack -0.258 ns (nine endpoints of one BIST group, 4.704 ns without wires), `tck` 9.751 ns; 0.070 ns on commit 2d99bb4 | 0 ns or more (missed, known issue 1) | `make synth-large` |
-| Scan node cells, large build (48 nodes) | 2,171,995 with scan compression, from 2,075,978 in release 1.0 (4.6 % more) | at most 10 % more | `make synth-large` |
-| RTL line and branch coverage, both builds merged | 97.9 % of lines, 97.7 % of branches after exclusions, 59 of 60 cover points hit and `c_compress_masked_x` listed as unreachable in two states (known issue 43), on every small-build top-level run and four large-build runs (the runs left out are listed with their reason in `dv/coverage/not_run`) | 90 % each, every cover point | `make coverage` |
+| Small build synthesis at the slow corner, commit 8978b1d | 263,244 cells, 49,132 flops, 18 SRAM macros, worst `clk` setup slack 0.620 ns, no failing endpoint (4.701 ns without wires), `tck` 9.754 ns | 0 ns or more | `make synth-small` |
+| Large build synthesis at the slow corner, commit 8978b1d | 2,588,152 cells, 451,275 flops, 18 SRAM macros, worst `clk` setup slack 0.536 ns, no failing endpoint (4.687 ns without wires), `tck` 9.751 ns | 0 ns or more | `make synth-large` |
+| Scan node cells, large build (48 nodes) | 2,218,519 on commit 8978b1d with scan compression and the X-masks held in the nodes, from 2,075,978 in release 1.0 (6.9 % more) | at most 10 % more | `make synth-large` |
+| BIST group cells with the transparent test, commit 8978b1d | small build 21,622 for two groups, 16.0 % more than 18,636 on 75dc222 (missed, known issue 61); large build 111,408 for eight groups, 12.9 % more than 98,659 on ec4fda9 | at most 15 % more | `make synth-small`, `make synth-large` |
+| Slot scheduler alone, large build, X-masks in the nodes, commit 9b0cd26 | 28,765 cells, 4,947 flops, 2,988 port bits, from 55,517 cells, 11,046 flops and 9,087 port bits on ec4fda9 | | `make synth-unit` |
+| Transparent run of a 512 x 8 memory under the reset program, one background, large build | prediction 20,480 cycles, test 53,248 cycles, as the specification gives | exact | `make test` (`transparent_cycles large`) |
+| In-field campaign, small build, 400 maps (300 with faults, 100 fault-free), March C- with one random background, commit 8978b1d | transparent run fails 300 of 300 faulty maps (100 %), destructive run 300 of 300, no fault-free memory fails or loses a word | no target, figure only | `make infield-campaign` |
+| RTL line and branch coverage, both builds merged | 97.5 % of lines, 97.7 % of branches after exclusions, 71 of 72 cover points hit (every transparent result, abort point and hold wait among them) and `c_compress_masked_x` listed as unreachable in two states (known issue 43), on every small-build top-level run, four large-build runs and `bist_example` (the runs left out are listed with their reason in `dv/coverage/not_run`) | 90 % each, every cover point | `make coverage` |
 | Mutants (34 rows: 30 drawn at the release and 4 on the compression lines) | 28 killed, 4 proved equivalent, 2 waived | every mutant killed or proved, at most 2 waived | `make mutants` |
 | Gate-level test `basic`, small-build netlist of the `small` layout run | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
 | Control outputs after reset from X, small-build netlist of the `small` layout run | none unknown, with either reset released first | every control output known | `make gate` |
@@ -208,31 +209,32 @@ whitespace, comments and assertions, and in no synthesized line.
 
 `make pnr` lays out the small build whole and the large build unit by unit
 (its trees, reset synchronizers and top-level glue are not laid out). The
-runs of the units that scan compression changed were made again on its
-design: `small` and `node` (the runs the compression work had to pass),
-`slot_sched` and `shift_seq`. Each of these has all nets routed, no router
-DRC violation, positive setup and hold slack at the slow and fast corners
-after extraction and a routed netlist proved equal to its RTL, and `make
-gate` passes on the small build's synthesized netlist (`basic` with 13,520
-cycles and 39 egress frames as in RTL, every control output known after
-reset from X with either reset first). The `small` run passed at its first
-attempt with the settings of release 1.0. The `slot_sched` run stopped at
-pin placement at the default 40 % core utilization, because the X-masks of
-both banks leave the scheduler on 9,087 ports, and passed at 18 %
-(`syn/pnr/slot_sched.mk`). The other eight unit runs are those of release
-1.0, whose units did not change. Each time is that of synthesis and layout
-on three (release units) or four cores of a shared machine.
+runs of the units that this release's later work changed were made again:
+`small`, `bist_group` and `fuse_ctrl` on the transparent test, `node` and
+`slot_sched` on the X-masks held in the nodes, and `framer` on the framer's
+timing change. The `node` run was made before the node's stage 3 X-mask
+register (commit 0320388) and not again after it. Each run listed has all
+nets routed, no router DRC violation, positive setup and hold slack at the
+slow and fast corners after extraction and a routed netlist proved equal to
+its RTL. The `slot_sched` run now passes at the default 40 % core
+utilization, because the X-masks no longer leave the scheduler. The `small` run on commit 8978b1d routed every net with no router DRC
+violation and positive setup slack, but kept -0.046 ns of hold slack at the
+slow corner with the hold repair margin of 0.3 ns that release 1.0 needed
+(known issue 62), so it fails the check.
+`shift_seq` is that of the compression work and the other runs are those
+of release 1.0, whose units did not change. Each time is that of synthesis
+and layout on a machine shared with other runs.
 
 | Run | Part | Cells | Macros | Area (um2) | Setup slow / fast (ns) | Hold slow / fast (ns) | Time (s) |
 |-----|------|-------|--------|------------|------------------------|-----------------------|----------|
-| `small` | small build, whole | 327,689 | 18 | 6,291,146 | 4.146 / 7.166 | 0.348 / 0.219 | 894 |
-| `node` | large build, one scan node | 50,538 | 0 | 756,788 | 4.040 / 6.842 | 0.383 / 0.179 | 145 |
-| `bist_group` | large build, one BIST group with BIRA | 17,194 | 0 | 224,802 | 6.060 / 7.690 | 0.281 / 0.192 | 279 |
+| `small` | small build, whole (commit 8978b1d, fails on hold) | 334,305 | 18 | 6,419,436 | 4.227 / 6.920 | -0.046 / 0.224 | 1,769 |
+| `node` | large build, one scan node (commit e8f61bd) | 50,748 | 0 | 766,889 | 4.018 / 6.829 | 0.296 / 0.168 | 213 |
+| `bist_group` | large build, one BIST group with BIRA (commit 8978b1d) | 18,766 | 0 | 249,890 | 6.091 / 7.649 | 0.273 / 0.195 | 200 |
 | `repair_chain` | large build, one repair chain | 7,434 | 0 | 123,454 | 4.641 / 4.851 | 0.242 / 0.193 | 151 |
-| `fuse_ctrl` | large build, fuse controller | 23,666 | 0 | 367,302 | 4.088 / 4.621 | 0.317 / 0.196 | 239 |
-| `framer` | large build, framer | 7,459 | 0 | 115,984 | 2.748 / 4.067 | 0.258 / 0.181 | 71 |
+| `fuse_ctrl` | large build, fuse controller (commit eaae671) | 23,772 | 0 | 368,719 | 3.851 / 4.515 | 0.329 / 0.196 | 112 |
+| `framer` | large build, framer (commit 75dc222) | 7,544 | 0 | 116,379 | 2.728 / 4.065 | 0.259 / 0.190 | 103 |
 | `shift_seq` | large build, sequencer | 56,644 | 12 | 1,781,039 | 5.458 / 7.491 | 0.161 / 0.129 | 469 |
-| `slot_sched` | large build, slot scheduler | 72,100 | 0 | 1,078,358 | 3.021 / 6.498 | 0.344 / 0.192 | 281 |
+| `slot_sched` | large build, slot scheduler (commit e8f61bd) | 35,290 | 0 | 511,109 | 4.649 / 7.131 | 0.328 / 0.194 | 234 |
 | `egress` | large build, egress | 44,310 | 4 | 1,006,492 | 6.089 / 7.663 | 0.321 / 0.191 | 328 |
 | `axi_src` | large build, in-system source | 7,813 | 2 | 399,060 | 4.258 / 4.691 | 0.239 / 0.182 | 77 |
 | `tap_cfg` | large build, TAP side | 29,754 | 0 | 487,286 | 7.610 / 8.340 | 0.463 / 0.198 | 140 |
@@ -247,23 +249,19 @@ gives the synthesis figures per unit and per node submodule.
 Each line is a missed target, a feature not yet built, a failing or missing
 check, or a weakness found by a probe or by reasoning.
 
-1. Setup timing misses `clk` in synthesis with scan compression, after two
-   attempts. The first synthesis (commit 2d99bb4) met it in the large build
-   with 0.070 ns and missed it by 0.153 ns in the small build, in the
-   sequencer's window room check. That check was changed to equality
-   compares, and the second synthesis (commit 4626b98) missed by 0.032 ns in
-   the small build (two framer endpoints, the SEQ window check into the
-   delay line) and by 0.258 ns in the large build (nine endpoints of the
-   redundancy analysis of one BIST group), units whose RTL did not change
-   (`make synth-small`, `make synth-large`, ideal clock). The best figures
-   are 0.070 ns (large) and -0.032 ns (small). Slack moves by more than
-   2.4 ns between synthesis runs of units whose RTL did not change, because
-   synthesis trades spare time for area across the whole design (synthesis
-   document, section 5). Every routed run of `make pnr` has more than 2.7 ns of setup slack
-   at the slow corner. One earlier run buffered the unload bank bit of a
-   node's command through a chain of 13 inverters and missed the clock by
-   2.496 ns in 28 endpoints of one node, which resolving both banks side by
-   side in the node removed.
+1. Setup timing in `make synth` met after two attempts. The small build meets
+   `clk` with 0.620 ns on commit 8978b1d (`make synth-small`), after the
+   framer's missing count was formed at stage 2 (-0.250 ns on ec4fda9 in
+   the SEQ window check, 0.758 ns on 75dc222). In the large build the
+   first attempt also loaded the redundancy analysis record register in
+   every check cycle. The merged design then missed by 0.291 ns in a node
+   (commit 4b810f2), from the stage 3 bank bit through the X-mask select,
+   the compactor and the compare into the fail log, and the second attempt
+   registered the stage 3 X-mask from the stage 2 bank. The large build then met `clk` with 0.536 ns and no failing endpoint on commit 8978b1d (`make synth-large`); on eaae671, before the BIST group's area change, the worst path had moved to the in-system source's pin wait count into the framer's delay line, -0.159 ns, which shows how far these figures move. Slack
+   moves by more than 2 ns between synthesis runs of units whose RTL did
+   not change, because synthesis trades spare time for area across the
+   whole design (synthesis document, section 5). Every routed run of `make
+   pnr` has more than 2.7 ns of setup slack at the slow corner.
 2. `make pnr` runs no antenna check and no DRC or LVS of the GDS beyond the
    router's own DRC. It lays out the large build unit by unit, without its
    distribution and merge trees, reset synchronizers and top-level glue, and
@@ -406,9 +404,9 @@ check, or a weakness found by a probe or by reasoning.
     swept in the same way.
 28. Synthesis estimates every wire from the area of the whole top, which
     makes its setup figures pessimistic for a large top: the small build has
-    -0.032 ns of slack with that estimate and 4.640 ns without wires
-    (`make synth-small`), and the routed `small` run of `make pnr` has
-    4.146 ns at the slow corner. The layout's timer and synthesis were seen to
+    0.620 ns of slack with that estimate and 4.701 ns without wires
+    (`make synth-small`, commit 8978b1d), and the routed `small` run of
+    `make pnr` has 4.227 ns at the slow corner. The layout's timer and synthesis were seen to
     time one path of the same netlist 5.5 ns apart.
 29. The router's DRC report holds at most 20,000 violations, so `make pnr`
     counts no more than that in a run.
@@ -608,3 +606,16 @@ check, or a weakness found by a probe or by reasoning.
 60. The top-level model of destructive runs issues nothing for a
     BACKGROUNDS of zero, while section 18.4 now runs the solid background.
     No destructive test writes zero.
+61. The BIST group misses its area budget after two attempts. With the
+    transparent test it holds 21,622 cells for the two groups of the small
+    build, 16.0 % more than the 18,636 of commit 75dc222 (`make
+    synth-small`, commit 8978b1d), against at most 15 %. The large build's eight groups hold 111,408 cells, 12.9 % more than the 98,659 of ec4fda9 (`make synth-large`). About
+    1,500 cells of each group are the transparent test's own logic, which
+    weighs more in a group of 16 memories. The second attempt (commit
+    4709a89) saved about 100 cells per group.
+62. The `small` layout run of `make pnr` on commit 8978b1d misses hold at
+    the slow corner by 0.046 ns (setup 4.227 / 6.920 ns, hold -0.046 /
+    0.224 ns, every net routed, no router DRC violation), with the hold
+    repair margin of 0.3 ns in `syn/pnr/small.mk` that release 1.0 needed
+    for -0.031 ns. This is its first attempt on the design with the
+    transparent test. A second attempt with a margin of 0.4 ns was started and had not ended when this work landed, so no second figure exists.

@@ -180,7 +180,16 @@ was proved equal to the framer before it from reset (synthesis document,
 section 5), and these runs were not made again. The figures of the X-masks
 held in the nodes and of the transparent test name their commit. The
 `.ci/run` figures (coverage, mutants, formal proofs and the tests of `make
-test`) come from one run of `.ci/run` on commit @CICOMMIT@.
+test`) come from one run of `.ci/run` on commit 6b16da6 in a fresh clone
+with an empty HOME. Its four failing runs, `tap_readback` and
+`tap_tck_rates` on both builds, read offset 0x030 of a BIST group window as
+an unmapped address, which TSUMMARY now holds. The tests were moved to
+0x034 in commit 8978b1d, and the four runs then passed alone in `make test`
+and the two small-build runs in the coverage model. The run's coverage
+report also failed on two exclusions that the RTL had moved and a new
+package without points, which commit 8ca6a1d mends; the report passes on
+that run's data with them. Its mutant run found M35's line gone, because a
+merge had set its line number back, and commit bb0233e mends it.
 
 | Figure                                   | Measured                     | Target        | Make target       |
 |------------------------------------------|------------------------------|---------------|-------------------|
@@ -199,7 +208,7 @@ test`) come from one run of `.ci/run` on commit @CICOMMIT@.
 | Transparent run of a 512 x 8 memory under the reset program, one background, large build | prediction 20,480 cycles, test 53,248 cycles, as the specification gives | exact | `make test` (`transparent_cycles large`) |
 | In-field campaign, small build, 400 maps (300 with faults, 100 fault-free), March C- with one random background, commit 8978b1d | transparent run fails 300 of 300 faulty maps (100 %), destructive run 300 of 300, no fault-free memory fails or loses a word | no target, figure only | `make infield-campaign` |
 | RTL line and branch coverage, both builds merged | 97.5 % of lines, 97.7 % of branches after exclusions, 71 of 72 cover points hit (every transparent result, abort point and hold wait among them) and `c_compress_masked_x` listed as unreachable in two states (known issue 43), on every small-build top-level run, four large-build runs and `bist_example` (the runs left out are listed with their reason in `dv/coverage/not_run`) | 90 % each, every cover point | `make coverage` |
-| Mutants (34 rows: 30 drawn at the release and 4 on the compression lines) | 28 killed, 4 proved equivalent, 2 waived | every mutant killed or proved, at most 2 waived | `make mutants` |
+| Mutants (38 rows: 30 drawn at the release, 4 on the compression lines and 4 on the transparent test's lines) | 31 killed, 4 proved equivalent, 2 waived in the run on 6b16da6, where M35 was not found at its line; with its line mended (bb0233e) M35 was killed alone | every mutant killed or proved, at most 2 waived | `make mutants` |
 | Gate-level test `basic`, small-build netlist of the `small` layout run | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
 | Control outputs after reset from X, small-build netlist of the `small` layout run | none unknown, with either reset released first | every control output known | `make gate` |
 | Equivalence of the synthesized small build with its RTL | equivalent, 5,521 compare points (2,293 outputs, 3,228 macro pins), 147 s, netlist of the `small` layout run | equal | `make equiv` |
@@ -306,21 +315,27 @@ check, or a weakness found by a probe or by reasoning.
    are not covered by the relock proofs. A frame forged from noise that
    carries a SEQ the tester sends later defeats the two-frame bound, as the
    specification's SEQ rules allow.
-9. CI misses its time targets. `.ci/run` took 1,910 s (31.8 minutes, with
-   12,390 s of CPU time) in a fresh clone of commit eddaf1f with an empty
-   HOME on eight otherwise idle cores (`/usr/bin/time -v env HOME= bash
-   .ci/run`), of which lint 74 s, test 1,041 s, elab 5 s, coverage 461 s,
-   formal 173 s and mutants 152 s, against the half-hour target. On two
-   cores it was not measured. From its CPU time it needs at least 103
-   minutes there, against the target of 90 and close to CI's own limit of
-   120. Large-build top-level runs are 120 of the 273 runs of `make test`.
-   The large build simulates at about 200 `clk` cycles per second, so its
-   top-level tests hold most of the time, and no run may be dropped from
-   `make test`. The simulator compiles the design again for every run, about
-   14 % of a large-build top-level run and 30 % of a small-build one, and
-   neither its compile cache nor its batch mode can share that compile
-   among runs that start from random two-state values, which are all but
-   four runs of `make test` (tools datasheet, section 3).
+9. CI misses its time targets. `.ci/run` on commit 6b16da6, in a fresh
+   clone with an empty HOME, took 4,669 s (27,021 s of CPU time) on eight
+   cores that a layout run, two synthesis runs and the in-field campaign
+   shared for most of its length, of which lint 127 s, test 3,135 s, elab
+   6 s, coverage 761 s, formal 300 s and mutants 340 s. It was not measured
+   on an idle machine. The run before this work took 1,910 s there (31.8
+   minutes, 12,390 s of CPU time, commit eddaf1f). The 42 new top-level
+   runs of this work (`transparent_*`, `destructive_abort`, the X-mask and
+   bank race tests) took about 1,500 s of CPU time when run alone, about
+   3 minutes on eight cores, 2.7 of them for the transparent test, so CI
+   is expected to need 35 minutes or a little more on eight idle cores,
+   against the half-hour target. From its CPU time it needs at least 103
+   minutes on two cores, against the target of 90 and close to CI's own
+   limit of 120. Large-build top-level runs are 127 of the 305 runs of
+   `make test`. The large build simulates at about 200 `clk` cycles per
+   second, so its top-level tests hold most of the time, and no run may be
+   dropped from `make test`. The simulator compiles the design again for
+   every run, about 14 % of a large-build top-level run and 30 % of a
+   small-build one, and neither its compile cache nor its batch mode can
+   share that compile among runs that start from random two-state values,
+   which are all but four runs of `make test` (tools datasheet, section 3).
 10. The cover point `c_record_queue_full` is reached only on the large build
     (`record_queue_overflow`), whose full record queue the small build's
     stimulus cannot reach (item 5).

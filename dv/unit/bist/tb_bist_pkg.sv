@@ -75,6 +75,16 @@ package tb_bist_pkg;
     return int'(CFG.geom_cols[mem%4]);
   endfunction
 
+  // Background word of a request, from bit 0 of its row and column
+  function automatic logic [15:0] background(int bg, int row, int col);
+    case (bg)
+      0: return 16'h0000;
+      1: return (((row ^ col) & 1) != 0) ? 16'hAAAA : 16'h5555;
+      2: return ((row & 1) != 0) ? 16'hFFFF : 16'h0000;
+      default: return 16'h5555;
+    endcase
+  endfunction
+
   typedef struct {
     int row;
     int col;
@@ -109,15 +119,6 @@ package tb_bist_pkg;
     bit          [ 3:0] spare_fail;
     fail_event_t        events      [       $];
     bit                 any_fail;
-
-    function logic [15:0] background(int bg, int row, int col);
-      case (bg)
-        0: return 16'h0000;
-        1: return (((row ^ col) & 1) != 0) ? 16'hAAAA : 16'h5555;
-        2: return ((row & 1) != 0) ? 16'hFFFF : 16'h0000;
-        default: return 16'h5555;
-      endcase
-    endfunction
 
     function int op_count(int e);
       return int'(program_word[e][2:0]);
@@ -413,15 +414,6 @@ package tb_bist_pkg;
     int          gaps;
     bit          restore;
     logic [31:0] signature;
-
-    function logic [15:0] background(int bg, int row, int col);
-      case (bg)
-        0: return 16'h0000;
-        1: return (((row ^ col) & 1) != 0) ? 16'hAAAA : 16'h5555;
-        2: return ((row & 1) != 0) ? 16'hFFFF : 16'h0000;
-        default: return 16'h5555;
-      endcase
-    endfunction
 
     function logic [31:0] misr_step(logic [31:0] value, logic [15:0] data);
       return {value[30:0], 1'b0} ^ (value[31] ? 32'h0040_0007 : 32'h0) ^ {16'h0, data};

@@ -1244,7 +1244,8 @@ Byte strobes apply to writes of read-write registers. A transfer to an
 unmapped address, a write to a read-only register, a misaligned address or a
 refused write completes with PSLVERR and has no effect. The windows of BIST
 groups that the build does not have are unmapped. Reads of write-only
-registers return zero. ``PREADY`` can stay low for up to 64 cycles. The table gives the address windows.
+registers return zero. Bits outside a register's fields read as zero and
+ignore writes. ``PREADY`` can stay low for up to 64 cycles. The table gives the address windows.
 
 .. list-table::
    :header-rows: 1
@@ -1297,7 +1298,8 @@ The global registers are listed below. Counters are 32 bits and wrap.
      - IRQ_STATUS
      - W1C
      - [0] CRC_ERR, [1] LOCK_LOST, [2] OVERRUN, [3] TIMEOUT, [4] SUPPRESSED,
-       [5] BANK_DONE, [6] REC_OVF, [7] ADOPTED, [8] MISSING
+       [5] BANK_DONE (set when a validation ends, with VALID or with ERR),
+       [6] REC_OVF, [7] ADOPTED, [8] MISSING
    * - 0x014
      - IRQ_ENABLE
      - RW
@@ -1551,7 +1553,8 @@ build, 9 in the small build). SIB 0 belongs to the global block and is next to
 TDO. SIBs 1 to N belong to nodes 0 to N - 1, and the BIST group SIBs follow in
 ascending order towards TDI. A closed SIB is one bit. An open SIB is its own
 bit followed, on the TDI side, by its mailbox segment. Capture-DR loads each
-SIB bit with its current state, and Update-DR opens or closes it. The new path
+SIB bit with its current state, and Update-DR opens or closes it. A SIB bit of 1
+opens the SIB and 0 closes it. The new path
 length applies from the next Capture-DR. Test-Logic-Reset closes every SIB.
 
 The path length is M plus the length of every open segment. The table gives
@@ -2771,7 +2774,10 @@ at the start. The steps for one memory are listed below.
    followed by its two crossings. Every miscompare marks the spare of its
    region as failed, so a bad crossing fails both of its spares. Each region
    runs the program over every selected background before the next region
-   starts.
+   starts. A region is walked in the order listed, in ascending address
+   order, and in the exact reverse for DOWN. FAST_COL has no effect inside a
+   region. A crossing is addressed through SW_SPARE_ROW in a spare row
+   region and through SW_SPARE_COL in a spare column group region.
 2. Main test. The analysis is started with the current repair of the memory
    and the spares that are neither enabled nor failed. The program then runs
    over the main array through the repair port, with every confirmed fail
@@ -3551,7 +3557,8 @@ as written only where byte 0 is strobed.
 A START clears DONE, ABORTED, BAD, FAILS, INTERMITTENTS, SUMMARY, TSUMMARY,
 SIG_PREDICT, SIG_TEST and every RESULT, and sets STATUS.TRANSPARENT to the
 mode of the new run. The written TRANSPARENT bit gives the mode of the run
-that the START begins.
+that the START begins. The REPEATS and BACKGROUNDS written with START apply
+to that run.
 
 A CTRL write that first appears on the group's configuration bus in cycle
 t_W is judged in t_W + 1 against the group's state in that cycle (idle or
@@ -3973,7 +3980,8 @@ is counted in LOAD_REFUSED. The power-up load is never refused, because no
 group can be busy at the release of ``rst_n``. It scans copy A from word 0 to word H - 1,
 expecting a header at each word that is not part of an insertion already
 taken or skipped (a header position). A word is uncorrectable or decodes as
-in section 19.1. A skippable word is one whose decoded data has TYPE 0 and
+in section 19.1. A blank word has no blown bit, that is it reads as zero
+before decoding. A skippable word is one whose decoded data has TYPE 0 and
 bits 54:40 zero, which covers a blank word and every data word. A valid
 header at word i has TYPE 1, MARKER 0xA5, reserved bits zero and a COUNT of
 1 to H - 1 - i. The rules at header position i are these:
@@ -4073,8 +4081,9 @@ collect only reads the chains. A
 run has these steps:
 
 1. Collect. ``collect_start`` is pulsed and every chain streams its enabled
-   spares. The controller takes one record per cycle, lowest group first,
-   and keeps the records whose spare the image does not hold. A spare that
+   spares. The controller takes one record per cycle, lowest group first
+   among the records offered in that cycle, so the order of the records in
+   an insertion is free. It keeps the records whose spare the image does not hold. A spare that
    the image already enables is never written again, even with a new
    address.
 2. Capacity. The new records are packed two to a word. Where they need more
@@ -4233,12 +4242,15 @@ and a refused start completes with PSLVERR. The registers are listed below.
      - RO
      - [0] BUSY, [1] LOAD_DONE, [2] LOAD_FAIL, [3] PROGRAM_DONE,
        [4] PROGRAM_FAIL, [5] FULL, [6] IMAGE_VALID, [7] FALLBACK (LOAD_INFO
-       [23:16] is not zero), [15:8] first free word
+       [23:16] is not zero), [15:8] first free word. PROGRAM_DONE is set at
+       the end of every programming run, also one that ends with
+       PROGRAM_FAIL or FULL
    * - 0x008
      - IRQ_STATUS
      - W1C
-     - [0] LOAD_DONE, [1] LOAD_FAIL, [2] PROGRAM_DONE, [3] PROGRAM_FAIL,
-       [4] FULL
+     - [0] LOAD_DONE, [1] LOAD_FAIL, [2] PROGRAM_DONE (set at the end of
+       every programming run, also one that ends with PROGRAM_FAIL or FULL),
+       [3] PROGRAM_FAIL, [4] FULL
    * - 0x00C
      - IRQ_ENABLE
      - RW

@@ -628,15 +628,34 @@ the framer continues in LOCKED. When it fails its CRC, it gets no record and
 the framer hunts from the beat after that frame's last beat. No second
 tracker runs while an adopted frame runs. A held frame that is adopted has already passed, so it
 receives its ADOPT record at the provisional verdict, and the framer
-continues in LOCKED at the sync word the second tracker expects. Its record
-holds the framer's output back by two cycles, which the output makes up at
-idle input cycles and at beats examined while hunting. The record of a
-frame that the second tracker is inside at the verdict holds the output back
-by one cycle when that frame ends on the next beat. A frame is adopted at the
-provisional verdict only when the output has made up the delay of every
-earlier adoption. Otherwise the framer hunts as if no frame were held, and
-the frame is counted as missing in the next record. This happens only when
-such adoptions follow one another with no idle cycle or hunt between them.
+continues in LOCKED at the sync word the second tracker expects.
+
+An adoption at a provisional verdict can hold the framer's output back, and
+the output makes the delay up at idle input cycles and at beats that no
+delivered frame holds. The framer keeps a count of owed cycles, which is
+zero after reset and changes at the framer's input as follows:
+
+* A held frame that is adopted adds two. A frame that the second tracker is
+  inside at the verdict adds one when it is adopted and ends on the beat
+  after the provisional frame's last beat, and nothing otherwise.
+* Every idle input cycle subtracts one, down to 1 - 64/W (-1 on the 32-bit
+  bus and -7 on the 8-bit bus).
+* Every beat that is not part of a delivered frame subtracts one while the
+  count is above zero. These are the beats examined while hunting that do
+  not become the sync word or header of a delivered frame, and the beats of
+  adopted frames.
+* When the header of a frame that is delivered passes its check, a count
+  below zero is set to zero.
+
+A frame is adopted at the provisional verdict only when the count is zero
+or below at the provisional frame's last beat, before any addition by that
+verdict. Otherwise the framer hunts as if no frame were held, and the frame
+is counted as missing in the next record. Two idle input cycles or beats
+that form no frame after an adoption therefore make up its delay. Idle
+input cycles inside the provisional frame after its header can count in
+advance, so one after the adoption may be enough. A fill beat (section 6.7)
+is a beat, not an idle input cycle, and nothing is owed once a pin cut has
+left the framer with no pin state.
 
 The beats of a failed provisional frame have already left the framer as that
 frame's payload and CRC. A frame whose sync word begins inside the failed

@@ -643,7 +643,8 @@ zero after reset and changes at the framer's input as follows:
 * Every beat that is not part of a delivered frame subtracts one while the
   count is above zero. These are the beats examined while hunting that do
   not become the sync word or header of a delivered frame, and the beats of
-  adopted frames.
+  adopted frames. The last beat of an adopted frame that passes carries its
+  record and subtracts nothing.
 * When the header of a frame that is delivered passes its check, a count
   below zero is set to zero.
 

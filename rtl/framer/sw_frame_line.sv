@@ -48,8 +48,10 @@ module sw_frame_line #(
   logic    [PTR_W:0] occupancy;
   fentry_t           head;
   fentry_t           behind;
+  fentry_t           third;
   fentry_t           sel;
   logic              skip;
+  logic              skip_two;
   logic              pop;
   fdesc_t            desc_q;
   fdesc_t            adopt_desc_q;
@@ -96,12 +98,16 @@ module sw_frame_line #(
   assign occupancy = wr_q - rd_q;
   assign head = line_q[rd_q[PTR_W-1:0]];
   assign behind = line_q[rd_q[PTR_W-1:0]+PTR_W'(1'b1)];
+  assign third = line_q[rd_q[PTR_W-1:0]+PTR_W'(2'd2)];
 
-  // A gap at the head leaves together with the entry behind it, so that the
-  // stalls below drain while the framer hunts or adopts
+  // Gaps at the head leave without taking the output cycle, so that every
+  // gap makes up one cycle of a stall. Two gaps are passed over at most,
+  // because the stall of one adopted record is two cycles.
   assign skip      = !head.keep && !head.adopt_rec && !head.cut &&
                      (occupancy > (PTR_W + 1)'(pending) + (PTR_W + 1)'(1'b1));
-  assign sel = skip ? behind : head;
+  assign skip_two  = skip && !behind.keep && !behind.adopt_rec && !behind.cut &&
+                     (occupancy > (PTR_W + 1)'(pending) + (PTR_W + 1)'(2'd2));
+  assign sel = skip_two ? third : (skip ? behind : head);
 
   // An adopted or CUT record waits one cycle when a verdict is already due.
   // The record of a held frame rides on the failed provisional frame's last
@@ -170,7 +176,7 @@ module sw_frame_line #(
       vrd_cut_q      <= 1'b0;
       record_after_q <= 1'b0;
     end else begin
-      rd_q           <= rd_q + (PTR_W + 1)'(skip) + (PTR_W + 1)'(pop);
+      rd_q           <= rd_q + (PTR_W + 1)'(skip) + (PTR_W + 1)'(skip_two) + (PTR_W + 1)'(pop);
       out_q          <= out_d;
       out_bank_q     <= sel.bank;
       vrd_hold_q     <= vrd_hold_d;

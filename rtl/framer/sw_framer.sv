@@ -803,10 +803,26 @@ module sw_framer #(
     record_desc.miss_unknown == (!ref_valid_q || (held_adopt ? waived : adopt_waived_q)) &&
     (record_desc.miss_unknown ||
     record_desc.miss == record_desc.seq - ref_seq_q - SW_SEQ_W'(1'b1)));
+
+  // SEQ_WINDOW can be written while an adopted frame runs, so the record is
+  // checked against the window that held when its tracker accepted it
+  logic [7:0] chk_accept_window_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_accept_window_q[0] <= '0;
+      chk_accept_window_q[1] <= '0;
+    end else if (s3_valid) begin
+      if (trk_accept[0]) chk_accept_window_q[0] <= seq_window;
+      if (trk_accept[1]) chk_accept_window_q[1] <= seq_window;
+    end
+  end
+
   a_adopted_miss_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
     adopt_record && !record_desc.miss_unknown |->
-    (record_desc.miss == '0) || (record_desc.miss < seq_window));
+    (record_desc.miss == '0) ||
+    (record_desc.miss < chk_accept_window_q[held_adopt ? shadow : prim_q]));
   a_second_tracker_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
     s3_valid && s_accept && ref_valid_q && !waived |->

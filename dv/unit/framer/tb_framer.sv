@@ -148,31 +148,33 @@ module tb_framer;
   // --------------------------------------------------------------------------
 
   initial begin
-    int unsigned            seed;
-    rng                     r;
-    sc_clean                clean;
-    sc_hit                  hit;
-    sc_seq_jump             jump;
-    sc_false_sync_locked    planted;
-    sc_burst_false_sync     burst;
-    sc_crc_and_sync         crc_sync;
-    sc_false_frame_span     span;
-    sc_held_frame           held;
-    sc_held_waiver          held_waiver;
-    sc_held_window          held_window;
-    sc_held_back_to_back    back_to_back;
-    sc_held_gate_reopens    reopens;
-    sc_held_gate_hunt       gate_hunt;
-    sc_sync_in_false_header inside_header;
-    sc_seq_window_edge      edge_case;
-    sc_hunt_limit           limit;
-    sc_bad_header           bad;
-    sc_multi_bit            multi;
-    sc_reset_mid_frame      mid_reset;
-    sc_quiet_after_reset    quiet_reset;
-    sc_random               random;
-    sc_cut                  cut;
-    sc_framed               framed;
+    int unsigned                seed;
+    rng                         r;
+    sc_clean                    clean;
+    sc_hit                      hit;
+    sc_seq_jump                 jump;
+    sc_false_sync_locked        planted;
+    sc_burst_false_sync         burst;
+    sc_crc_and_sync             crc_sync;
+    sc_false_frame_span         span;
+    sc_held_frame               held;
+    sc_held_waiver              held_waiver;
+    sc_held_window              held_window;
+    sc_held_back_to_back        back_to_back;
+    sc_held_gate_reopens        reopens;
+    sc_held_gate_hunt           gate_hunt;
+    sc_refused_adoption_makeup  makeup;
+    sc_window_write_in_adoption window_write;
+    sc_sync_in_false_header     inside_header;
+    sc_seq_window_edge          edge_case;
+    sc_hunt_limit               limit;
+    sc_bad_header               bad;
+    sc_multi_bit                multi;
+    sc_reset_mid_frame          mid_reset;
+    sc_quiet_after_reset        quiet_reset;
+    sc_random                   random;
+    sc_cut                      cut;
+    sc_framed                   framed;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     $display("tb_framer: W=%0d seed=%0d", BUS_W, seed);
@@ -245,6 +247,16 @@ module tb_framer;
     for (int k = 1; k <= 4; k++) begin
       gate_hunt = new($sformatf("held_gate_hunt_%0d", k), seed + 40 + k, k);
       run(gate_hunt);
+    end
+    makeup = new("refused_adoption_two_hunted_beats", seed + 60, MAKEUP_TWO_HUNTED);
+    run(makeup);
+    makeup = new("refused_adoption_idle_and_hunted_beat", seed + 61, MAKEUP_IDLE_AND_HUNTED);
+    run(makeup);
+    makeup = new("refused_adoption_two_idle_cycles", seed + 62, MAKEUP_TWO_IDLE);
+    run(makeup);
+    for (int v = 0; v <= 3; v++) begin
+      window_write = new($sformatf("window_write_in_adoption_%0d", v), seed + 63 + v, v);
+      run(window_write);
     end
     if (WORD_BEATS > 1) begin
       inside_header = new("sync_inside_false_header", seed + 19);

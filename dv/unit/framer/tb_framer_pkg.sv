@@ -246,6 +246,7 @@ package tb_framer_pkg;
     bit    valid;
     beat_t data;
     bit    cut;
+    int    window;
   } item_t;
 
   class stream;
@@ -254,18 +255,23 @@ package tb_framer_pkg;
     int    cut_item  = -1;
 
     function void beat(beat_t b);
-      items.push_back('{1'b1, b, 1'b0});
+      items.push_back('{1'b1, b, 1'b0, -1});
       beat_item.push_back(items.size() - 1);
     endfunction
 
     function void idle(int n);
-      repeat (n) items.push_back('{1'b0, '0, 1'b0});
+      repeat (n) items.push_back('{1'b0, '0, 1'b0, -1});
     endfunction
 
     // The pins are given up: a pins_cut pulse without a beat
     function void cut();
       cut_item = items.size();
-      items.push_back('{1'b0, '0, 1'b1});
+      items.push_back('{1'b0, '0, 1'b1, -1});
+    endfunction
+
+    // SEQ_WINDOW is written in the cycle of the last item
+    function void write_window(int value);
+      items[$].window = value;
     endfunction
 
     // The first n beats of a frame
@@ -411,91 +417,48 @@ package tb_framer_pkg;
   endclass
 
   // --------------------------------------------------------------------------
-  // Delay line occupancy
+  // Owed cycles
   // --------------------------------------------------------------------------
 
-  // Cycle model of the framer's delay line and output stage, fed with the
-  // fate of every beat as the reference model decides it. It answers whether
-  // the line is settled, which decides an adoption at a provisional verdict.
-  // Entries carry their keep flag from the push, which gives the same pops
-  // because a marked entry is always still inside the pending window.
-  class line_model;
-    typedef struct {
-      bit keep;
-      bit eof;
-      bit rec;
-    } entry_t;
-
-    bit     keep      [];
-    bit     eof       [];
-    bit     rec       [];
-    bit     clear     [];
-    int     beat_at   [];
-    entry_t line      [$];
-    int     pending;
-    bit     hold;
-    bit     after;
-    bit     shown;
-    bit     waiting;
-    int     cycle;
-    int     peak;
+  // The count of owed cycles that gates an adoption at a provisional verdict,
+  // kept input cycle by input cycle from the fate of every beat as the
+  // reference model decides it. It follows the rule of the specification and
+  // knows nothing of the delay line.
+  class owed_model;
+    bit keep      [];
+    bit header_end[];
+    int added     [];
+    int beat_at   [];
+    int cycle;
+    int owed;
 
     function new(int beats, int cycles, int cyc[$]);
-      keep    = new[beats];
-      eof     = new[beats];
-      rec     = new[beats];
-      clear   = new[beats];
-      beat_at = new[cycles];
+      keep       = new[beats];
+      header_end = new[beats];
+      added      = new[beats];
+      beat_at    = new[cycles];
       foreach (beat_at[c]) beat_at[c] = -1;
       foreach (cyc[i]) beat_at[cyc[i]] = i;
     endfunction
 
-    // One clock edge, as the RTL registers it
     function void step();
-      int     i;
-      bit     skip;
-      bit     pop;
-      entry_t sel;
-      bit     shown_d;
-      bit     hold_d;
-      bit     after_d;
-      i       = (cycle < beat_at.size()) ? beat_at[cycle] : -1;
-      skip    = line.size() > pending + 1 && !line[0].keep && !line[0].rec;
-      sel     = '{0, 0, 0};
-      if (line.size() > 0) sel = skip ? line[1] : line[0];
-      pop     = line.size() > pending && !(sel.rec && !sel.eof && hold) &&
-          !(after && (sel.keep || sel.rec));
-      hold_d  = 0;
-      after_d = after && hold;
-      shown_d = after && !hold;
-      if (pop) begin
-        if (sel.eof) begin
-          hold_d  = 1;
-          after_d = sel.rec;
-        end else if (sel.rec) begin
-          shown_d = 1;
-        end
+      int i;
+      i = (cycle < beat_at.size()) ? beat_at[cycle] : -1;
+      if (i < 0) begin
+        if (owed > 1 - WINDOW_BEATS) owed--;
+      end else begin
+        if (!keep[i] && owed > 0) owed--;
+        if (header_end[i] && owed < 0) owed = 0;
+        owed += added[i];
       end
-      if (i >= 0 && rec[i]) waiting = 1;
-      else if (shown) waiting = 0;
-      shown = shown_d;
-      hold  = hold_d;
-      after = after_d;
-      if (skip) void'(line.pop_front());
-      if (pop) void'(line.pop_front());
-      if (i >= 0) begin
-        line.push_back('{keep[i], eof[i], rec[i]});
-        if (clear[i]) pending = 0;
-        else if (pending != WINDOW_BEATS - 1) pending++;
-      end
-      if (line.size() > peak) peak = line.size();
       cycle++;
     endfunction
 
-    // State in the cycle that beat e reaches the framer's lock control
-    function bit settled(int e, int at);
+    // Count at the input cycle of a provisional frame's last beat, before
+    // that verdict adds to it
+    function bit settled(int at);
       while (cycle < at) step();
-      return line.size() <= WINDOW_BEATS && !waiting;
+      return owed <= 0;
     endfunction
   endclass
 
@@ -516,6 +479,7 @@ package tb_framer_pkg;
     beat_t          b              [$];
     int             cyc            [$];
     int             n;
+    int             window         [];
 
     fevent_t        events         [$];
     bit             accepts        [$];
@@ -524,7 +488,7 @@ package tb_framer_pkg;
     mode_e          mode;
     int             relock_beat    [$];
 
-    line_model      lm;
+    owed_model      owed_cycles;
 
     bit             ref_valid;
     bit       [7:0] ref_seq;
@@ -568,9 +532,20 @@ package tb_framer_pkg;
       cut_cycle   = s.cut_item;
       n_cut       = 0;
       foreach (cyc[i]) if (cut_cycle >= 0 && cyc[i] < cut_cycle) n_cut = i + 1;
-      fill_n    = 0;
-      cut_rules = 0;
-      lm        = new(n, items_total, cyc);
+      fill_n      = 0;
+      cut_rules   = 0;
+      owed_cycles = new(n, items_total, cyc);
+      window      = new[items_total];
+      foreach (s.items[c]) begin
+        if (s.items[c].window >= 0) window[c] = s.items[c].window;
+        else window[c] = (c == 0) ? cfg.seq_window : window[c-1];
+      end
+    endfunction
+
+    // SEQ_WINDOW in the input cycle of beat i. Tests write it away from any
+    // header check, so the pipeline to the check does not matter.
+    function int window_at(int i);
+      return window[(cyc[i] < window.size()) ? cyc[i] : window.size() - 1];
     endfunction
 
     function bit is_fill(int i);
@@ -640,12 +615,7 @@ package tb_framer_pkg;
     endfunction
 
     function bit settled(int e);
-      return lm.settled(e, cyc[e]);
-    endfunction
-
-    // Beats that the primary tracker takes as body beats, from its accept
-    function void primary_body(int from, int to);
-      for (int i = from; i <= to && i < n; i++) lm.clear[i] = 1;
+      return owed_cycles.settled(cyc[e]);
     endfunction
 
     function bit [31:0] word_at(int i);
@@ -702,7 +672,7 @@ package tb_framer_pkg;
       h     = header_at(j);
       known = ref_valid && !expired(j + WINDOW_BEATS - 1);
       diff  = h.seq - ref_seq;
-      if (known && (diff == 0 || diff > cfg.seq_window)) return 0;
+      if (known && (diff == 0 || diff > window_at(j + WINDOW_BEATS - 1))) return 0;
       if (known && diff == 1 && pattern_conflict(h)) return 0;
       d.seq          = h.seq;
       d.first        = h.first;
@@ -720,7 +690,7 @@ package tb_framer_pkg;
       bit [7:0] diff;
       diff = header_at(j).seq - ref_seq;
       if (!ref_valid || expired(j + WINDOW_BEATS - 1)) return 1;
-      return diff != 0 && diff <= cfg.seq_window;
+      return diff != 0 && diff <= window_at(j + WINDOW_BEATS - 1);
     endfunction
 
     function bit lock_ok(int j, bit [7:0] expect_seq, output fdesc_t d);
@@ -784,8 +754,8 @@ package tb_framer_pkg;
           crc_ok: 0,
           cut: 0
       };
-      lm.keep[i] = 1;
-      lm.eof[i]  = (pos == len - 1);
+      owed_cycles.keep[i]       = 1;
+      owed_cycles.header_end[i] = (pos == WINDOW_BEATS - 1);
       if (pos < WORD_BEATS) e.beat_kind = SW_KIND_SYNC;
       else if (pos < WINDOW_BEATS) e.beat_kind = SW_KIND_HEADER;
       else if (pos >= len - WORD_BEATS) e.beat_kind = SW_KIND_CRC;
@@ -801,7 +771,6 @@ package tb_framer_pkg;
       fevent_t e;
       int      len;
       len = frame_length(j);
-      primary_body(j + WINDOW_BEATS - 1, j + len - 1);
       for (int k = 0; k < len; k++) begin
         if (j + k >= n) return 0;
         emit_beat(j + k, k, len, d);
@@ -829,12 +798,12 @@ package tb_framer_pkg;
         run_pass();
         return;
       end
-      b_all   = b;
-      cyc_all = cyc;
-      b       = b_all[0:n_cut-1];
-      cyc     = cyc_all[0:n_cut-1];
-      n       = n_cut;
-      lm      = new(n, items_total, cyc);
+      b_all       = b;
+      cyc_all     = cyc;
+      b           = b_all[0:n_cut-1];
+      cyc         = cyc_all[0:n_cut-1];
+      n           = n_cut;
+      owed_cycles = new(n, items_total, cyc);
       run_pass();
 
       cut_pending = 0;
@@ -870,8 +839,8 @@ package tb_framer_pkg;
       events.delete();
       accepts.delete();
       relock_beat.delete();
-      lm        = new(n, items_total, cyc);
-      cut_rules = 1;
+      owed_cycles = new(n, items_total, cyc);
+      cut_rules   = 1;
       run_pass();
     endfunction
 
@@ -1012,12 +981,13 @@ package tb_framer_pkg;
               // Hunts on as if nothing were held
               if (shadow_hit >= 0) begin
                 hunt_from = shadow_hit + frame_length(shadow_hit);
-                primary_body(e + 1, hunt_from - 1);
               end else begin
                 hunt_from = shadow_from;
               end
               fence = e;
             end else if (shadow_hit >= 0) begin
+              // One cycle owed when the frame ends on the next beat
+              owed_cycles.added[e] = (shadow_hit + frame_length(shadow_hit) - 1 == e + 1);
               accepts.push_back(shadow_desc.bank);
               adopt_at     = shadow_hit;
               adopt_desc   = shadow_desc;
@@ -1025,8 +995,8 @@ package tb_framer_pkg;
               mode         = M_ADOPT;
             end else if (held >= 0) begin
               // Adopted at the verdict, locked at the boundary after it. Its
-              // record rides on the verdict's beat.
-              lm.rec[e] = 1;
+              // record rides on the verdict's beat and owes two cycles.
+              owed_cycles.added[e] = 2;
               adopt_record(held_desc, expired(e));
               boundary = held + frame_length(held);
               fence    = e;
@@ -1089,14 +1059,14 @@ package tb_framer_pkg;
               stop_at(STOP_ADOPT, e, adopt_desc.seq);
               return;
             end
-            primary_body(adopt_at + WINDOW_BEATS - 1, e);
             // A cut adoption gets its CUT record at the pulse and no ADOPT record
             if (cut_inside(adopt_at, len)) begin
               emit_cut(adopt_desc.seq);
               hunt_from = e + 1;
               mode      = M_HUNT;
             end else if (frame_crc_ok(adopt_at, len)) begin
-              lm.rec[e] = 1;
+              // The last beat carries the record, like a delivered beat
+              owed_cycles.keep[e] = 1;
               adopt_record(adopt_desc, adopt_waived);
               boundary = e + 1;
               hunting  = 0;
@@ -1405,6 +1375,7 @@ package tb_framer_pkg;
         vif.in_valid = s.items[i].valid;
         vif.in_data  = s.items[i].data;
         vif.pins_cut = s.items[i].cut;
+        if (s.items[i].window >= 0) vif.seq_window = s.items[i].window;
         @(negedge vif.clk);
       end
       vif.in_valid = 0;

@@ -743,6 +743,130 @@ package tb_framer_tests_pkg;
     endfunction
   endclass
 
+  // Packets of one beat. Held frame 24 is adopted from inside false frame 23
+  // and owes two cycles. False frame 26 follows at once around real frame
+  // 27, which is refused at the verdict because nothing is made up yet. Two
+  // cycles follow that make up the delay, so real frame 30 inside false
+  // frame 29 is adopted: two hunted beats, an idle cycle and a hunted beat,
+  // or two idle cycles.
+  typedef enum int {
+    MAKEUP_TWO_HUNTED,
+    MAKEUP_IDLE_AND_HUNTED,
+    MAKEUP_TWO_IDLE
+  } makeup_e;
+
+  class sc_refused_adoption_makeup extends scenario;
+    makeup_e kind;
+
+    function new(string test_name, int unsigned seed, makeup_e makeup_kind);
+      super.new(test_name, seed);
+      kind = makeup_kind;
+    endfunction
+
+    // Sync word and header of a false frame, two beats that form no frame,
+    // and a real frame of two packets that ends on the false frame's last beat
+    function void false_around(bit [7:0] false_seq, bit [7:0] real_seq);
+      frame  inner;
+      beat_t fake [$];
+      inner = make(real_seq, 1'b1, 1'b1, 1'b0, 2);
+      word_beats(SW_SYNC_WORD, fake);
+      word_beats(make_header(false_seq, 1'b1, 1'b1, 1'b0, 2 + inner.length() - WORD_BEATS), fake);
+      foreach (fake[k]) s.beat(fake[k]);
+      filler(2);
+      s.add_frame(inner, r);
+      frames.push_back(inner);
+    endfunction
+
+    function void filler(int beats);
+      repeat (beats) s.beat(beat_t'(32'hA5A5_A5A5));
+    endfunction
+
+    virtual function void build();
+      cfg.plen[0]    = BUS_W;
+      cfg.limit[0]   = 64;
+      cfg.seq_window = 40;
+      void'(add(20, 1'b1, 1'b1, 1'b0, 4));
+      void'(add(21, 1'b1, 1'b1, 1'b0, 4));
+      s.idle(30);
+      false_around(23, 24);
+      false_around(26, 27);
+      case (kind)
+        MAKEUP_TWO_HUNTED: filler(2);
+        MAKEUP_IDLE_AND_HUNTED: begin
+          s.idle(1);
+          filler(1);
+        end
+        default: s.idle(2);
+      endcase
+      false_around(29, 30);
+      for (int k = 31; k <= 34; k++) void'(add(8'(k), 1'b1, 1'b1, 1'b0, 4));
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      int adopted;
+      sb.expect_record(24, 1, 1, 2);
+      sb.expect_no_record(26);
+      sb.expect_no_record(27);
+      sb.expect_no_record(29);
+      sb.expect_record(30, 1, 1, 5);
+      sb.expect_record(31, 1, 0, 0);
+      adopted = 0;
+      foreach (sb.got.records[i]) adopted += sb.got.records[i].adopt;
+      if (adopted != 2) sb.error($sformatf("%0d adopted records, expected 2", adopted));
+      sb.expect_each_once(20, 34);
+    endfunction
+  endclass
+
+  // Frame 19 is adopted from inside false frame 5 while it runs, with
+  // reference frame 3 and SEQ_WINDOW 40. SEQ_WINDOW is written with a value
+  // of 0 to 3 in its body, after the adoption and before its record, which
+  // keeps the missing count of 15 that the frame was accepted with.
+  class sc_window_write_in_adoption extends scenario;
+    int value;
+
+    function new(string test_name, int unsigned seed, int window_value);
+      super.new(test_name, seed);
+      value = window_value;
+    endfunction
+
+    virtual function void build();
+      frame  inner;
+      beat_t fake     [$];
+      int    count;
+      int    overlap;
+      cfg.seq_window = 40;
+      for (int k = 0; k <= 3; k++) void'(add(8'(k), 1'b1, 1'b1, 1'b0, 10));
+      inner = make(19, 1'b1, 1'b1, 1'b0, 20);
+
+      // False frame ending a few beats into the payload of frame 19
+      count = 0;
+      do begin
+        count++;
+        overlap = 3 * WORD_BEATS + cfg.payload_beats(0, count) - 2 * WINDOW_BEATS - 2;
+      end while (overlap < 4);
+      word_beats(SW_SYNC_WORD, fake);
+      word_beats(make_header(5, 1'b1, 1'b1, 1'b0, count), fake);
+      foreach (fake[k]) s.beat(fake[k]);
+      repeat (2) s.beat(beat_t'(32'hA5A5_A5A5));
+
+      // The write lands once the verdict has passed stage 3
+      inner.start = s.beats();
+      foreach (inner.beats[k]) begin
+        s.beat(inner.beats[k]);
+        if (k == WINDOW_BEATS + overlap + 6) s.write_window(value);
+      end
+      frames.push_back(inner);
+      for (int k = 20; k <= 23; k++) void'(add(8'(k), 1'b1, 1'b1, 1'b0, 10));
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      sb.expect_no_record(5);
+      sb.expect_record(19, 1, 1, 15);
+      sb.expect_record(20, 1, 0, 0);
+      sb.expect_each_once(0, 23);
+    endfunction
+  endclass
+
   // The last header byte of a false frame is the first byte of the real sync
   // that follows, so the second tracker must look from the beat after the
   // false sync. Only the 8-bit bus can split a word this way.

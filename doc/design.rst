@@ -238,11 +238,16 @@ keep arriving. A held frame's record costs two cycles, and the record of a
 frame in flight at the failed verdict costs one when the frame ends on the
 next beat. The backlog goes out again in two ways while the line holds more
 than the window. An idle input cycle lets an entry leave with none arriving,
-and a gap at the head leaves together with the entry behind it. Gaps are
-beats examined while hunting and the beats of adopted frames. Two gaps next
-to each other leave in one cycle, so a run of gaps takes out at least half
-its length, and a stall that falls while the line waits for the window costs
-nothing.
+and gaps at the head leave without taking the output cycle. Gaps are beats
+examined while hunting and the beats of adopted frames, except the last beat
+of an adopted frame that passes, which holds its record. Up to two gaps at
+the head are passed over in one cycle, together with the entry that leaves
+behind them. The backlog is never more than two entries, so every gap makes
+up one cycle. A stall that falls while the line waits for the window costs
+nothing. Idle cycles inside a frame's body take the occupancy below the
+window until the next delivered header fills it again, which gives the
+credit that the interface specification (section 6.4) grants to idle cycles
+inside the provisional frame.
 
 Without a bound, held adoptions could follow one another with no idle beat
 and no hunting beat, each adding two entries. The framer therefore adopts at
@@ -262,10 +267,12 @@ above that, as before, because the pointers wrap. ``a_line_gated`` checks the
 bound, ``a_line_room`` the depth and ``a_adopt_desc_free`` that an ADOPT
 record is never overwritten. The ``framer_stress`` unit runs (``make test``)
 repeat held adoptions with no idle beat on both builds and pass with the gate.
-The unit testbench's reference model decides each adoption from a cycle
-model of the line, fed with the fate of every beat, so the gate is checked
-against the line as built rather than against a count of idle and hunting
-beats.
+The unit testbench's reference model decides each adoption from the count
+of owed cycles of the interface specification (section 6.4), fed with the
+fate of every beat and every idle cycle, and knows nothing of the line. The
+framer unit runs thereby check that the gate, taken from the line's
+occupancy, agrees with that count. Only simulation backs this agreement,
+and no proof covers it.
 
 3.2 Sequencer queues
 --------------------

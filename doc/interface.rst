@@ -713,7 +713,9 @@ LOCKED boundary such a header drops lock as any failing candidate does
 
 A CUT record with CRCE clear belongs to no frame. It takes its place in the
 record order after every frame whose last beat arrived before the pulse, and
-it becomes final once the record before it is final (section 10.3). It is
+it becomes final once the record before it is final (section 10.3). Because
+no mirrored frame has a status header for it, the egress sends a record
+frame for it (section 10.3). It is
 counted in none of the global counters and raises no interrupt. The record
 of a cut frame has CRCE set and is counted and raises CRC_ERR like any
 record with CRCE. Every CUT
@@ -975,10 +977,14 @@ nor set the frame's CMPF.
 10.1 Frames
 -----------
 
-The egress sends one frame for every frame that is delivered to the nodes
-(a frame tracked in LOCKED or a provisional frame), with the same number of
-beats. It sends nothing while the framer hunts and nothing for an adopted
-frame. The table gives the egress frame layout.
+The egress sends a mirrored frame for every frame that is delivered to the
+nodes (a frame tracked in LOCKED or a provisional frame), with the same
+number of beats. It sends no mirrored frame while the framer hunts and none
+for an adopted frame. It also sends record frames, which carry records that
+have no mirrored frame of their own (section 10.3). A record frame has no
+payload and is 96 / W beats long, 3 in the large build and 12 in the small
+build. Record frames can leave while the framer hunts. The table gives the
+egress frame layout.
 
 .. list-table::
    :header-rows: 1
@@ -990,7 +996,8 @@ frame. The table gives the egress frame layout.
    * - Status header
      - Section 10.2
    * - Payload
-     - Response bits in owned positions, ingress bits elsewhere
+     - Response bits in owned positions, ingress bits elsewhere, none in a
+       record frame
    * - CRC
      - CRC-32C over status header and payload, as in section 4.3
 
@@ -1004,8 +1011,9 @@ value zero.
 The egress sends beats in order, at most one per cycle, with
 ``pkt_out_valid`` low in between. Its latency is not fixed. A payload beat
 is sent after the last packet it touches has been shifted or skipped, so
-``pkt_out`` may pause inside a frame, but never before a sync word, a status
-header or a CRC beat of a frame whose beats have all arrived. Payload bits of
+``pkt_out`` may pause inside a mirrored frame, but never before a sync word,
+a status header or a CRC beat of a frame whose beats have all arrived, and
+never inside a record frame. Payload bits of
 a packet that was not shifted are treated like those of a shifted packet
 whose node returned zero: every bit that an enabled node owns in that
 packet's bank is zero, and every other bit is the ingress bit. This holds as
@@ -1021,8 +1029,10 @@ entered at ``pkt_in``:
 P is the widest packet of the frames in flight, so a beat that follows a
 frame of a wider bank waits for that bank's packets. After a frame record
 with ADOPT set, beats can leave up to two cycles later than D_IO until the
-input next idles or the framer next hunts (section 6.4). The table gives D_0 and
-the bound at P_MAX, which holds for every mix of banks.
+input next idles or the framer next hunts (section 6.4). Each record frame
+that is sent while a mirrored frame waits adds 96 / W cycles to D_IO in the
+same way. The table gives D_0 and the bound at P_MAX, which holds for every
+mix of banks.
 
 .. list-table::
    :header-rows: 1
@@ -1039,7 +1049,8 @@ the bound at P_MAX, which holds for every mix of banks.
 
 The T_W term is the lag that a capture window leaves until the input idles.
 With no further input and the idle-beat rule kept, every beat already
-received is sent within 512 cycles.
+received is sent within 512 cycles, plus 96 / W cycles for each record frame
+owed (section 10.3).
 
 10.2 Status header
 ------------------
@@ -1053,16 +1064,19 @@ listed below.
    * - Bits
      - Field
      - Meaning
-   * - 31:29
+   * - 31:30
      - RSVD
      - Zero
+   * - 29
+     - RF
+     - This is a record frame, so the CRC follows the header directly
    * - 28
      - CUT
      - The pins were given up (section 6.7). With CRCE set the record's frame
        was cut, with CRCE clear the record belongs to no frame
    * - 27
      - PROV
-     - This frame is provisional
+     - This frame is provisional, zero in a record frame
    * - 26:25
      - CAP
      - Capture outcome of the record's frame: 0 not a LAST frame, 1 captured,
@@ -1084,13 +1098,13 @@ listed below.
      - The record's frame failed its CRC
    * - 16
      - RV
-     - Bits 28 and 26:8 hold a record
+     - Bits 28 and 26:8 hold a record, always set in a record frame
    * - 15:8
      - RSEQ
      - SEQ of the record's frame
    * - 7:0
      - SEQ
-     - SEQ of this frame
+     - SEQ of this frame, zero in a record frame
 
 10.3 Records
 ------------
@@ -1106,6 +1120,28 @@ final records wait and no status header is sent in that cycle, the new record
 is dropped and STATUS.REC_OVF is set. A record that becomes final in the cycle
 a status header takes the oldest one is always kept. The last record sent is also
 kept in LAST_RECORD.
+
+A CUT record with CRCE clear has no mirrored frame of its own (section 6.7).
+The egress owes one record frame for every such record that enters the
+record queue, and none for one that is dropped. While a record frame is
+owed, the egress starts one in the first cycle in which no egress frame is
+in progress, ahead of any mirrored frame that waits, so record frames that
+are owed together leave back to back. The status header of a record frame
+carries the oldest final record not yet sent, as every status header does,
+so the record order is kept.
+
+The egress owes at most as many record frames as records wait in the
+queue, that is at most 16, so a record frame is never sent without a
+record. When the status header of a mirrored frame takes a record while as
+many record frames are owed as records wait, one record frame fewer is
+owed.
+
+Let t be the cycle in which a CUT record with CRCE clear enters the record
+queue. The first beat of the record frame that it makes owed leaves
+``pkt_out`` in cycle t + 3, or in the cycle after the last beat of the
+egress frame then being sent when that frame is still on ``pkt_out`` in
+cycle t + 2. Every record frame owed before it adds 96 / W cycles. The status
+header follows 32 / W cycles after the first beat.
 
 11 Resets
 =========
@@ -1156,7 +1192,8 @@ assertion through edge 2, and the first transfer that it accepts.
      - The beat sampled at ``clk`` edge 3. It may be a sync word.
    * - Packet bus output
      - ``pkt_out_valid`` is low.
-     - Not before a frame has been received after edge 3.
+     - Not before a frame has been received after edge 3, or a record
+       frame is owed for pins given up after edge 3 (section 10.3).
    * - APB4
      - ``PREADY`` and ``PSLVERR`` are low. A transfer in its access phase is
        held.

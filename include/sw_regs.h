@@ -108,6 +108,7 @@
 #define SW_HDR_CAP_MASK             0x06000000u
 #define SW_HDR_PROV                 (1u << 27)
 #define SW_HDR_CUT                  (1u << 28)
+#define SW_HDR_RF                   (1u << 29)
 
 /* LAST_RECORD holds the record bits of the header in the same positions */
 #define SW_LAST_RECORD_MASK         0x17FFFF00u

@@ -62,7 +62,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'in'[*"
 // These submodule outputs feed only the assertions, which the synthesis pass
 // leaves out.
 lint_off -rule UNUSEDSIGNAL -file "*/sw_framer.sv" -match "*'trk_idle'"
-lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'record_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'frame_full'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'replay_valid'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_egress.sv" -match "*'out_full'"

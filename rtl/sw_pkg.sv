@@ -129,7 +129,8 @@ package sw_pkg;
 
   // Egress status header, sent in place of the ingress header
   typedef struct packed {
-    logic [2:0]           reserved;
+    logic [1:0]           reserved;
+    logic                 record_frame;
     logic                 cut;
     logic                 prov;
     sw_cap_e              cap;

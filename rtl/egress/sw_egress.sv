@@ -33,6 +33,7 @@ module sw_egress #(
   localparam int unsigned REPLAY_DEPTH = CFG.egress_depth;
   localparam int unsigned OUT_DEPTH = CFG.out_depth / 2;
   localparam int unsigned FRAMES_W = $clog2(CFG.frame_depth + 1);
+  localparam int unsigned RECORDS_W = $clog2(CFG.record_depth + 1);
 
   // Payload beat with the flag of its frame's last payload beat
   typedef struct packed {
@@ -46,6 +47,9 @@ module sw_egress #(
     logic                bank;
     logic                empty;
   } frame_t;
+
+  // A record frame has no payload and SEQ zero
+  localparam frame_t RECORD_FRAME = '{seq: '0, prov: 1'b0, bank: 1'b0, empty: 1'b1};
 
   typedef enum logic [1:0] {
     SEND_SYNC,
@@ -235,13 +239,13 @@ module sw_egress #(
   // Record queue
   // --------------------------------------------------------------------------
 
-  sw_record_t                                    oldest_record;
-  logic       [$clog2(CFG.record_depth + 1)-1:0] record_count;
-  logic                                          record_full;
-  logic                                          record_empty;
-  logic                                          record_push;
-  logic                                          record_pop;
-  logic                                          rec_ovf_pulse;
+  sw_record_t                 oldest_record;
+  logic       [RECORDS_W-1:0] record_count;
+  logic                       record_full;
+  logic                       record_empty;
+  logic                       record_push;
+  logic                       record_pop;
+  logic                       rec_ovf_pulse;
 
   // A record that meets a full queue is kept when a header takes one
   assign record_push = rec_valid && (!record_full || record_pop);
@@ -272,11 +276,36 @@ module sw_egress #(
   end
 
   // --------------------------------------------------------------------------
+  // Record frames owed
+  // --------------------------------------------------------------------------
+
+  logic                 owe;
+  logic                 record_start;
+  logic [RECORDS_W-1:0] owed;
+  logic [RECORDS_W-1:0] owed_sum;
+  logic [RECORDS_W-1:0] record_count_next;
+
+  // A CUT record without CRCE has no mirrored frame whose header would take it
+  assign owe               = record_push && rec.cut && !rec.crc_error;
+  assign owed_sum          = owed + RECORDS_W'(owe) - RECORDS_W'(record_start);
+  assign record_count_next = record_count + RECORDS_W'(record_push) - RECORDS_W'(record_pop);
+
+  // The count is held to the records that wait. A mirrored header that takes
+  // a record while every waiting record is owed a frame would otherwise leave
+  // a record frame with nothing to carry.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) owed <= '0;
+    else owed <= (owed_sum > record_count_next) ? record_count_next : owed_sum;
+  end
+
+  // --------------------------------------------------------------------------
   // Send side
   // --------------------------------------------------------------------------
 
   send_state_e               state;
   logic                      active;
+  logic                      start_slot;
+  logic                      record_frame;
   logic        [FIELD_W-1:0] field_beat;
   logic                      field_last;
   logic        [       31:0] field_shift;
@@ -293,15 +322,19 @@ module sw_egress #(
   assign payload_send = active && (state == SEND_PAYLOAD) && out_ready;
   assign frame_end    = active && (state == SEND_CRC) && field_last;
 
-  // A frame starts in the cycle after the last CRC beat of the one before
-  assign frame_start  = (!active || frame_end) && !frame_empty;
+  // A frame starts in the cycle after the last CRC beat of the one before,
+  // owed record frames ahead of mirrored ones
+  assign start_slot   = !active || frame_end;
+  assign record_start = start_slot && (owed != '0);
+  assign frame_start  = start_slot && (owed == '0) && !frame_empty;
   assign frame_pop    = frame_start;
   assign record_pop   = active && (state == SEND_HEADER) && (field_beat == '0) && !record_empty;
 
   always_comb begin
-    status      = '0;
-    status.prov = frame.prov;
-    status.seq  = frame.seq;
+    status              = '0;
+    status.record_frame = record_frame;
+    status.prov         = frame.prov;
+    status.seq          = frame.seq;
     if (!record_empty) begin
       status.rec_valid = 1'b1;
       status.rec_seq   = oldest_record.seq;
@@ -350,21 +383,23 @@ module sw_egress #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state       <= SEND_SYNC;
-      active      <= 1'b0;
-      field_beat  <= '0;
-      field_shift <= '0;
-      frame       <= '0;
-      crc         <= SW_CRC32C_INIT;
-      last_record <= '0;
+      state        <= SEND_SYNC;
+      active       <= 1'b0;
+      record_frame <= 1'b0;
+      field_beat   <= '0;
+      field_shift  <= '0;
+      frame        <= '0;
+      crc          <= SW_CRC32C_INIT;
+      last_record  <= '0;
     end else begin
-      if (frame_start) begin
-        active      <= 1'b1;
-        state       <= SEND_SYNC;
-        field_beat  <= '0;
-        field_shift <= SW_SYNC_WORD;
-        frame       <= frame_head;
-        crc         <= SW_CRC32C_INIT;
+      if (frame_start || record_start) begin
+        active       <= 1'b1;
+        record_frame <= record_start;
+        state        <= SEND_SYNC;
+        field_beat   <= '0;
+        field_shift  <= SW_SYNC_WORD;
+        frame        <= record_start ? RECORD_FRAME : frame_head;
+        crc          <= SW_CRC32C_INIT;
       end else if (frame_end) begin
         active <= 1'b0;
       end else if (send) begin
@@ -425,7 +460,7 @@ module sw_egress #(
   // A bank stays in use until the CRC of its last frame has been sent
   for (genvar b = 0; b < 2; b++) begin : g_bank
     assign frame_enter[b] = in.beat && in.sof && (in.bank == 1'(b));
-    assign frame_leave[b] = frame_end && (frame.bank == 1'(b));
+    assign frame_leave[b] = frame_end && !record_frame && (frame.bank == 1'(b));
     assign in_use[b]      = (frames[b] != '0);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -489,9 +524,20 @@ module sw_egress #(
       CFG.frame_depth + 1
   ))'(CFG.frame_depth));
   a_records_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) record_count <= ($clog2(
-      CFG.record_depth + 1
-  ))'(CFG.record_depth));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_count <= RECORDS_W'(CFG.record_depth));
+  a_owed_within_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) owed <= record_count);
+  a_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) owed <= RECORDS_W'(CFG.record_depth));
+  a_record_frame_carries_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && record_frame && (state == SEND_HEADER) && (field_beat == '0) |-> !record_empty);
+  a_record_frame_no_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && record_frame |-> state != SEND_PAYLOAD && frame.seq == '0);
+  a_record_frame_first :
+  assert property (@(posedge clk) disable iff (!rst_n) owed != '0 |-> !frame_pop);
   a_record_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) record_pop |-> !record_empty);
   a_record_order :

@@ -17,6 +17,8 @@ package tb_egress_pkg;
   localparam int unsigned QUEUE_LIMIT = 250;
   localparam int unsigned RECORD_LIMIT = 12;
   localparam int unsigned DRAIN_LIMIT = 4000;
+  localparam int unsigned QUIET = 8 * WORD_BEATS + 16;
+  localparam int unsigned CUT_ROUNDS = 24;
 
   // A beat driven in one step is seen at the output by sample this many steps
   // later at the earliest: a sof beat as the first sync beat, and an unload
@@ -29,6 +31,13 @@ package tb_egress_pkg;
     UNLOAD_SLOW,
     UNLOAD_FROZEN
   } unload_mode_e;
+
+  // Any record, a record of a frame, or a CUT record with CRCE clear
+  typedef enum {
+    RECORD_ANY,
+    RECORD_OF_FRAME,
+    RECORD_CUT
+  } record_kind_e;
 
 
   // ==========================================================================
@@ -157,6 +166,20 @@ package tb_egress_pkg;
     int                      drops;
     bit               [31:0] last_rv_header;
     bit                      drop_allowed;
+    int                      cut_accepted;
+    int                      record_frames;
+    longint                  cut_offer_cycle;
+    longint                  record_frame_starts [$];
+    longint                  record_frame_ends   [$];
+
+    // output frame in progress: sync and header beats, then the CRC of a
+    // record frame, or the mirrored frame they belong to
+    bit               [BUS_W-1:0] opening       [$];
+    bit                      opening_record;
+    longint                  opening_cycle;
+    longint                  last_end_cycle;
+    bit                      in_record_frame;
+    frame_c                  bound;
 
     // bank tracking and output timing
     int                      sof_in           [2];
@@ -239,9 +262,14 @@ package tb_egress_pkg;
       out_q.push_back(f);
     endfunction
 
-    function void add_record();
+    function void add_record(record_kind_e kind = RECORD_ANY);
       sw_record_t r;
-      r     = sw_record_t'($urandom());
+      r = sw_record_t'($urandom());
+      if (kind == RECORD_OF_FRAME && r.cut) r.crc_error = 1'b1;
+      if (kind == RECORD_CUT) begin
+        r     = '0;
+        r.cut = 1'b1;
+      end
       r.seq = 8'(records_accepted + record_feed.size());
       record_feed.push_back(r);
     endfunction
@@ -272,6 +300,60 @@ package tb_egress_pkg;
       return w;
     endfunction
 
+    function void check_header_record(bit [31:0] header, bit expect_record, string name);
+      check(header[16] == expect_record, $sformatf(
+            "%s RV %b, expected %b", name, header[16], expect_record));
+
+      if (header[16]) begin
+        sw_record_t r;
+        records_reported++;
+        last_rv_header = header & 32'h17FF_FF00;
+        check(record_expect.size() != 0, $sformatf("%s carries a record never given", name));
+        if (record_expect.size() != 0) begin
+          r = record_expect.pop_front();
+          check(
+              header[15:8] == r.seq && header[17] == r.crc_error && header[18] == r.overrun &&
+                header[19] == r.cmp_fail && header[20] == r.adopt &&
+                header[24:21] == r.miss && header[26:25] == r.cap && header[28] == r.cut,
+              $sformatf("%s record %h, expected RSEQ %h", name, header, r.seq));
+        end
+      end else begin
+        check(header[28] == 1'b0 && header[26:8] == '0, $sformatf(
+              "%s record bits without RV %h", name, header));
+      end
+    endfunction
+
+    function bit [31:0] opening_word(int first);
+      bit [31:0] w;
+      for (int i = 0; i < WORD_BEATS; i++) w[i*BUS_W+:BUS_W] = opening[first+i];
+      return w;
+    endfunction
+
+    // Sync word, status header with RF and a record, and the CRC over the
+    // header alone
+    function void check_record_frame();
+      bit [31:0] header;
+      bit [31:0] expected_crc;
+      byte unsigned stream[$];
+
+      record_frames++;
+      header = opening_word(WORD_BEATS);
+      check(opening_word(0) == SW_SYNC_WORD, $sformatf(
+            "record frame sync word %h", opening_word(0)));
+      check(header[31:30] == 2'b00 && header[29] && !header[27] && header[7:0] == 8'h00,
+            $sformatf("record frame header %h", header));
+      check(opening_record, "record frame with no record waiting");
+      check(record_frames <= cut_accepted, $sformatf(
+            "%0d record frames for %0d CUT records without CRCE", record_frames, cut_accepted));
+      check_header_record(header, 1'b1, "record frame");
+      for (int i = 0; i < 4; i++) stream.push_back(header[i*8+:8]);
+      expected_crc = crc.compute(stream);
+      check(opening_word(2 * WORD_BEATS) == expected_crc, $sformatf(
+            "record frame CRC %h, expected %h", opening_word(2 * WORD_BEATS), expected_crc));
+      record_frame_starts.push_back(opening_cycle);
+      record_frame_ends.push_back(cycle);
+    endfunction
+
     function void check_frame(frame_c f);
       bit [31:0] sync_word;
       bit [31:0] header;
@@ -290,26 +372,7 @@ package tb_egress_pkg;
       check(header[31:29] == 3'h0, $sformatf("seq %0d header reserved bits %h", f.seq, header));
       check(header[27] == f.prov, $sformatf("seq %0d PROV %b", f.seq, header[27]));
       check(header[7:0] == f.seq, $sformatf("seq %0d header SEQ %h", f.seq, header[7:0]));
-      check(header[16] == f.expect_record, $sformatf(
-            "seq %0d RV %b, expected %b", f.seq, header[16], f.expect_record));
-
-      if (header[16]) begin
-        sw_record_t r;
-        records_reported++;
-        last_rv_header = header & 32'h17FF_FF00;
-        check(record_expect.size() != 0, $sformatf("seq %0d carries a record never given", f.seq));
-        if (record_expect.size() != 0) begin
-          r = record_expect.pop_front();
-          check(
-              header[15:8] == r.seq && header[17] == r.crc_error && header[18] == r.overrun &&
-                header[19] == r.cmp_fail && header[20] == r.adopt &&
-                header[24:21] == r.miss && header[26:25] == r.cap && header[28] == r.cut,
-              $sformatf("seq %0d record %h, expected RSEQ %h", f.seq, header, r.seq));
-        end
-      end else begin
-        check(header[28] == 1'b0 && header[26:8] == '0, $sformatf(
-              "seq %0d record bits without RV %h", f.seq, header));
-      end
+      check_header_record(header, f.expect_record, $sformatf("seq %0d", f.seq));
 
       for (int i = 0; i < pb; i++) begin
         bit [BUS_W-1:0] e;
@@ -342,6 +405,14 @@ package tb_egress_pkg;
       return f.ready[payload_index];
     endfunction
 
+    // Earliest cycle at which the next output beat may be seen, or -1
+    function longint output_ready();
+      if (bound != null) return next_ready(bound);
+      if (opening.size() != 0) return 0;
+      if (out_q.size() != 0) return next_ready(out_q[0]);
+      return -1;
+    endfunction
+
     // ------------------------------------------------------------------------
     // Per-cycle sampling, before the edge updates the design
     // ------------------------------------------------------------------------
@@ -355,28 +426,24 @@ package tb_egress_pkg;
       payload_beat  = 1'b0;
 
       // Output may pause only while its next beat is not available
-      if (!vif.out_valid && out_q.size() != 0) begin
+      if (!vif.out_valid) begin
         longint ready;
-        ready = next_ready(out_q[0]);
+        ready = output_ready();
         if (ready >= 0 && ready <= cycle) idle_while_ready++;
         check(ready < 0 || ready > cycle, $sformatf(
-              "seq %0d beat %0d available since %0d but output idle", out_q[0].seq,
-              out_q[0].received.size(), ready));
+              "output idle with a beat available since %0d (%0d opening beats, %0d frames)",
+              ready, opening.size(), out_q.size()));
       end
 
+      // The kind of an output frame is known once its header is complete
       if (vif.out_valid) begin
         frame_c f;
         outstanding--;
         beats_out++;
         if (first_out_cycle < 0) first_out_cycle = cycle;
         last_out_cycle = cycle;
-        check(out_q.size() != 0, "output beat with no frame queued");
-        if (out_q.size() != 0) begin
-          f = out_q[0];
-          if (f.received.size() == WORD_BEATS) begin
-            header_popped   = 1'b1;
-            f.expect_record = (record_waiting != 0);
-          end
+        if (bound != null) begin
+          f = bound;
           payload_beat = (f.received.size() >= 2 * WORD_BEATS) &&
               (f.received.size() < 2 * WORD_BEATS + f.payload_beats());
           f.received.push_back(vif.out_data);
@@ -384,6 +451,39 @@ package tb_egress_pkg;
             eof_out[f.bank]++;
             check_frame(f);
             void'(out_q.pop_front());
+            bound          = null;
+            last_end_cycle = cycle;
+          end
+        end else begin
+          if (opening.size() == 0) opening_cycle = cycle;
+          if (opening.size() == WORD_BEATS) begin
+            header_popped  = 1'b1;
+            opening_record = (record_waiting != 0);
+          end
+          opening.push_back(vif.out_data);
+          if (in_record_frame) begin
+            outstanding++;
+            if (opening.size() == 3 * WORD_BEATS) begin
+              check_record_frame();
+              opening.delete();
+              in_record_frame = 1'b0;
+              last_end_cycle  = cycle;
+            end
+          end else if (opening.size() == 2 * WORD_BEATS) begin
+            bit [31:0] header;
+            header = opening_word(WORD_BEATS);
+            if (header[29]) begin
+              in_record_frame = 1'b1;
+              outstanding += 2 * WORD_BEATS;
+            end else begin
+              check(out_q.size() != 0, "output frame with no frame queued");
+              if (out_q.size() != 0) begin
+                bound = out_q[0];
+                bound.expect_record = opening_record;
+                foreach (opening[i]) bound.received.push_back(opening[i]);
+              end
+              opening.delete();
+            end
           end
         end
       end
@@ -409,6 +509,10 @@ package tb_egress_pkg;
         if (record_waiting < int'(RECORD_DEPTH)) begin
           records_accepted++;
           record_waiting++;
+          if (offered.cut && !offered.crc_error) begin
+            cut_accepted++;
+            cut_offer_cycle = cycle - 2;
+          end
           record_expect.push_back(offered);
           check(!vif.events.rec_ovf, "rec_ovf for a record with room in the queue");
         end else begin
@@ -578,6 +682,11 @@ package tb_egress_pkg;
       offer_record.delete();
       record_waiting   = 0;
       records_accepted = 0;
+      cut_accepted     = 0;
+      record_frames    = 0;
+      opening.delete();
+      in_record_frame  = 1'b0;
+      bound            = null;
       records_reported = 0;
       last_rv_header   = '0;
       outstanding      = 0;
@@ -608,6 +717,133 @@ package tb_egress_pkg;
       end
       mode = UNLOAD_FAST;
       drain("random");
+    endtask
+
+    // ------------------------------------------------------------------------
+    // CUT records without frames
+    // ------------------------------------------------------------------------
+
+    // Rounds as after pins given up: a pattern of frames, each frame's record
+    // offered once the frame has left, and CUT records with CRCE clear after
+    // the pattern, in a frame's sof cycle or while a frame is sent. Headers
+    // take every frame record but the last, so exactly one record waits
+    // after each round.
+    task cut_rounds(int rounds);
+      int frames;
+      int place;
+      int cut_frame;
+      int cut_step;
+      int waited;
+      bit cut_pending;
+      int frames_before;
+      int cuts_before;
+      int records_before;
+
+      mode           = UNLOAD_FAST;
+      idle_percent   = 0;
+      record_percent = 100;
+      drop_allowed   = 1'b1;
+      drops          = 0;
+      rec_ovf_seen   = 0;
+      frames_before  = record_frames;
+      cuts_before    = cut_accepted;
+      records_before = records_accepted;
+
+      for (int round = 0; round < rounds; round++) begin
+        frames    = $urandom_range(1, 4);
+        place     = $urandom_range(0, 3);
+        cut_frame = $urandom_range(0, frames - 1);
+        record_frame_starts.delete();
+        record_frame_ends.delete();
+
+        for (int i = 0; i < frames; i++) begin
+          add_frame($urandom_range(0, 5), 1'b0);
+          cut_pending = (i == cut_frame) && (place == 1 || place == 2);
+          cut_step    = (place == 1) ? 0 : $urandom_range(1, 3 * WORD_BEATS + 12);
+          waited      = 0;
+          while (out_q.size() != 0 || cut_pending) begin
+            if (cut_pending && (waited == cut_step || out_q.size() == 0)) begin
+              add_record(RECORD_CUT);
+              cut_pending = 1'b0;
+            end
+            step();
+            waited++;
+          end
+          add_record(RECORD_OF_FRAME);
+          repeat ($urandom_range(1, 4)) step();
+        end
+
+        if (place == 0 || place == 3) add_record(RECORD_CUT);
+        if (place == 3) add_record(RECORD_CUT);
+        repeat (QUIET) step();
+
+        check(record_waiting == 1, $sformatf(
+              "CUT round %0d (place %0d): %0d records wait, expected 1", round, place,
+              record_waiting));
+        check(opening.size() == 0 && bound == null && out_q.size() == 0, $sformatf(
+              "CUT round %0d: output frame still in progress", round));
+        if (place == 3)
+          check(record_frame_ends.size() == 2 && record_frame_starts[1] == record_frame_ends[0] + 1,
+                $sformatf("CUT round %0d: %0d record frames, not back to back", round,
+                          record_frame_ends.size()));
+      end
+
+      check(drops == 0 && rec_ovf_seen == 0, $sformatf(
+            "CUT rounds: %0d records dropped, %0d rec_ovf pulses", drops, rec_ovf_seen));
+      check(record_frames > frames_before, "CUT rounds sent no record frame");
+      $display("CUT rounds: %0d record frames for %0d CUT records without CRCE, %0d records",
+               record_frames - frames_before, cut_accepted - cuts_before,
+               records_accepted - records_before);
+      drop_allowed   = 1'b0;
+      record_percent = 30;
+      drain("CUT rounds");
+      check(record_expect.size() == 0, "records left after the CUT rounds");
+    endtask
+
+    // A CUT record in the cycle of a sof is sent ahead of that frame in a
+    // record frame. One a cycle later rides in that frame's own header, and
+    // leaves no record frame owed.
+    task cut_beside_sof();
+      int sent_before;
+
+      mode           = UNLOAD_FAST;
+      idle_percent   = 0;
+      record_percent = 100;
+
+      sent_before = record_frames;
+      record_frame_starts.delete();
+      add_frame(2, 1'b0);
+      add_record(RECORD_CUT);
+      while (out_q.size() != 0) step();
+      repeat (QUIET) step();
+      check(record_frames == sent_before + 1, $sformatf(
+            "CUT record in a sof cycle: %0d record frames, expected 1", record_frames - sent_before));
+      check(record_frame_starts.size() != 0 &&
+            record_frame_starts[0] == cut_offer_cycle + SOF_TO_OUT, $sformatf(
+            "CUT record offered at %0d, record frame from %0d, expected %0d", cut_offer_cycle,
+            record_frame_starts.size() != 0 ? record_frame_starts[0] : -1,
+            cut_offer_cycle + SOF_TO_OUT));
+      check(record_waiting == 0, $sformatf(
+            "CUT record in a sof cycle: %0d records wait", record_waiting));
+
+      sent_before = record_frames;
+      add_frame(2, 1'b0);
+      step();
+      add_record(RECORD_CUT);
+      while (out_q.size() != 0) step();
+      repeat (QUIET) step();
+      check(record_frames == sent_before && record_waiting == 0, $sformatf(
+            "CUT record a cycle after a sof: %0d record frames, %0d records wait",
+            record_frames - sent_before, record_waiting));
+
+      add_record(RECORD_OF_FRAME);
+      repeat (QUIET) step();
+      check(record_frames == sent_before && record_waiting == 1, $sformatf(
+            "frame record after a header took the CUT record: %0d record frames, %0d wait",
+            record_frames - sent_before, record_waiting));
+      record_percent = 30;
+      drain("CUT record beside a sof");
+      check(record_expect.size() == 0, "records left after the CUT records beside a sof");
     endtask
 
     task run();
@@ -659,7 +895,7 @@ package tb_egress_pkg;
       drops = 0;
       rec_ovf_seen = 0;
       record_percent = 100;
-      for (int i = 0; i < RECORD_DEPTH + 4; i++) add_record();
+      for (int i = 0; i < RECORD_DEPTH + 4; i++) add_record(RECORD_OF_FRAME);
       while (record_feed.size() != 0) step();
       repeat (4) step();
       check(drops == 4 && rec_ovf_seen == 4, $sformatf(
@@ -669,7 +905,7 @@ package tb_egress_pkg;
       drops = 0;
       rec_ovf_seen = 0;
       for (int i = 0; i < 6; i++) add_frame(1, 1'b0);
-      for (int i = 0; i < 400; i++) add_record();
+      for (int i = 0; i < 400; i++) add_record(RECORD_OF_FRAME);
       while (out_q.size() != 0) step();
       check(drops == rec_ovf_seen, $sformatf(
             "full queue with headers: %0d drops, %0d rec_ovf pulses", drops, rec_ovf_seen));
@@ -692,6 +928,12 @@ package tb_egress_pkg;
       drain("stall");
       check(credit_low == 0 || credit_low < int'(OUT_DEPTH), "stall never used output credit");
 
+      // CUT records with CRCE clear among frame records, more rounds than
+      // the record queue holds
+      plen = '{BUS_W, BUS_W + 3};
+      cut_rounds(CUT_ROUNDS);
+      cut_beside_sof();
+
       // Reset in the middle of a frame
       mode         = UNLOAD_FAST;
       idle_percent = 0;
@@ -710,6 +952,8 @@ package tb_egress_pkg;
       random_frames(60, 20);
       check(record_expect.size() == 0, "records never reported");
 
+      $display("random after reset: %0d record frames for %0d CUT records without CRCE",
+               record_frames, cut_accepted);
       $display("%0d passed, %0d failed", passed, failed);
     endtask
   endclass

@@ -668,7 +668,7 @@ The egress holds four queues. The table lists them.
    * - Record
      - 16 (``record_depth``)
      - Every final record
-     - By the send side at each status header
+     - By the send side at each status header, mirrored or record frame
    * - Output
      - 128 (``out_depth``), even and odd
      - Up to two finished beats per cycle
@@ -696,17 +696,81 @@ and writes the finished beat, ``(reply.data & reply.own) | (replay &
 ~reply.own)``, into the output queue with the replay entry's
 ``last_payload`` flag.
 
-The send side walks the frame queue in order. For each frame it sends the
-sync word, the status header with the oldest final record, the output
-queue's beats up to the one marked ``last_payload`` (none for an empty
-frame), and the CRC-32C over status header and payload. It sends one beat per
-cycle and holds ``pkt_out_valid`` low only while the next beat is a payload
-beat not yet in the output queue, or while no frame waits. In the cycle after
-a payload beat leaves the output queue it pulses ``ecredit_t.credit``.
+The send side walks the frame queue in order. For each mirrored frame it
+sends the sync word, the status header with the oldest final record, the
+output queue's beats up to the one marked ``last_payload`` (none for an
+empty frame), and the CRC-32C over status header and payload. It sends one
+beat per cycle and holds ``pkt_out_valid`` low only while the next beat is a
+payload beat not yet in the output queue, or while no frame waits. In the
+cycle after a payload beat leaves the output queue it pulses
+``ecredit_t.credit``.
+
+A record frame is sent as an empty mirrored frame would be, with SEQ, PROV
+and bank zero and ``record_frame`` (RF) set in ``sw_status_t``. It is not
+counted in the per-bank frame counts behind ``in_use``. The counter
+``owed`` holds the record frames owed. It counts up when a record with CUT
+set and CRCE clear is pushed into the record queue and down when a record
+frame starts. Its next value is limited to the queue's next count, which
+lowers it only when a mirrored frame's header takes a record while every
+waiting record is owed a frame. In each cycle in which a frame may start (no
+frame active, or the last CRC beat of the one before), a record frame starts
+when ``owed`` is nonzero, and the head of the frame queue starts otherwise.
+The choice adds one compare on a register to the start decision, so the
+send side still starts a frame in the cycle after the last CRC beat. The
+assertions ``a_owed_within_queue`` and ``a_record_frame_carries_record``
+check that the count never exceeds the records waiting and that every record
+frame's header takes a record.
 
 A record that finds the record queue full is kept when a status header takes
 a record in the same cycle. It is dropped, and STATUS.REC_OVF is set, only
 when the queue is full and no header takes a record.
+
+Every status header takes one waiting record. The queue therefore stays at
+its usual depth, the records that wait for the next frame's header, as long
+as every record has a header to match it. The table gives the match for
+each kind of record, and the headers of frames without a record, as the
+framer makes them (interface specification, sections 6.4 and 6.7).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Record
+     - Header
+     - Balance
+   * - Frame tracked in LOCKED, provisional frame that passes, cut frame
+       in LOCKED, cut provisional frame
+     - Its own
+     - Its own mirrored frame
+     - Balanced
+   * - Provisional frame that fails, with a frame adopted at its verdict or
+       from the hunt after it
+     - ADOPT record of the adopted frame
+     - The failed frame's, which carries none of its own
+     - Balanced
+   * - Provisional frame that fails, with no frame adopted at its verdict
+       or from the hunt after it
+     - None
+     - The failed frame's
+     - One surplus header, which only drains the queue sooner
+   * - Partial sync word or header at a cut
+     - CUT with CRCE clear
+     - A record frame
+     - Balanced
+   * - Adopted frame that is cut
+     - CUT with CRCE clear
+     - The failed provisional frame's, and a record frame
+     - One surplus header
+   * - Held frame adopted at the verdict, then a frame whose sync word began
+       inside the failed frame, adopted in LOCKED
+     - Two ADOPT records
+     - The failed frame's
+     - One record short of a header
+
+The last row is not balanced. Each such case leaves one more record waiting
+until a surplus header takes it, because record frames are owed only for
+CUT records with CRCE clear. The row follows from the framer's adoption rule
+in ``sw_framer`` and has not been reproduced in a run.
 
 4 Latencies and Depths
 ======================

@@ -714,8 +714,8 @@ LOCKED boundary such a header drops lock as any failing candidate does
 A CUT record with CRCE clear belongs to no frame. It takes its place in the
 record order after every frame whose last beat arrived before the pulse, and
 it becomes final once the record before it is final (section 10.3). Because
-no mirrored frame has a status header for it, the egress sends a record
-frame for it (section 10.3). It is
+no mirrored frame has a status header for it, the egress owes a record frame
+for it (section 10.3). It is
 counted in none of the global counters and raises no interrupt. The record
 of a cut frame has CRCE set and is counted and raises CRC_ERR like any
 record with CRCE. Every CUT

@@ -54,9 +54,23 @@ The table lists the timing exceptions and their reasons.
 
    * - Exception
      - Reason
-   * - ``clk`` and ``tck`` asynchronous
-     - The two domains meet only in the synchronizer wrappers and the
-       configuration handshake.
+   * - False path from ``tck`` to the request synchronizer
+       (``u_xfer/u_sync_tap``) and from ``clk`` to the acknowledge
+       synchronizer (``u_sync_clk``)
+     - The request, alive, acknowledge and idle bits cross only into the
+       first flops of these wrappers, which resolve a metastable sample.
+   * - Maximum delay of one ``clk`` period (12.5 ns) without clock latency,
+       from ``xfer_write``, ``xfer_addr`` and ``xfer_data`` (53 bits) to
+       ``u_xfer/cfg_req``, and from ``u_xfer/result_err``, ``result_data``
+       and ``result_crc`` (41 bits) to the holding registers of every
+       mailbox (``hold_error``, ``hold_addr``, ``hold_data``)
+     - The handshake data buses pass no synchronizer. Each is loaded at the
+       edge that raises its request or acknowledge and is sampled no sooner
+       than two periods of the far clock later, so one ``clk`` period leaves
+       the synchronizer at least one period to resolve. The clock trees of
+       the two domains are unrelated, so their latency is left out.
+   * - False path for hold on the same two buses
+     - Each bus holds still from its load until the far side has taken it.
    * - False path from ``rst_n`` and ``trst_n``, at every step, chip top only
      - The ports reach only the release synchronizers, whose assertion is
        asynchronous and whose release is retimed to the domain clock. A unit
@@ -66,6 +80,22 @@ The table lists the timing exceptions and their reasons.
      - The synchronized reset nets have no buffer tree before placement. From
        placement on the layout sets ``TIME_RESETS=1`` and their recovery and
        removal checks are timed.
+
+No other path runs between ``clk`` and ``tck``. The reset synchronizers of
+the chip top take their inputs from the reset ports and have no path from
+the other clock. The two clocks are not declared asynchronous, because in
+the layout's timer a clock group outranks a maximum delay and would leave
+the data buses unbounded. That timer has no data-path-only delay, so the
+bounds are given with ``-ignore_clock_latency``.
+
+The registers of the crossings are found by name, under ``u_tap_cfg`` in the
+chip and at the top of the ``tap_cfg`` run. A name that matches no register
+stops the reading of the SDC, which fails synthesis and layout rather than
+leaving a renamed register timed as a synchronous path. The crossings are
+timed by ``make synth``, by ``make synth-unit`` of ``sw_tap_cfg``, and in
+the layout runs ``small`` and ``tap_cfg``. In the large build both ends of
+both buses lie inside ``sw_tap_cfg``, so the ``tap_cfg`` run holds every
+crossing of the chip, and no other unit run has a ``tck`` port.
 
 Clocks are ideal in synthesis and propagated in the layout from clock tree
 synthesis on. No uncertainty or derate is set.
@@ -905,8 +935,11 @@ every macro height.
 After the final step each run writes ``layout.rpt`` with its cell count (fill
 and decap cells left out), macro count, cell and macro area, die size,
 unrouted nets, unjoined supply nets and the worst setup and hold slack at
-each corner after extraction of the routed wires. ``syn/pnr/check.py`` then
-fails a run on any of the following:
+each corner after extraction of the routed wires. A run with both clocks
+also lists the five worst paths of each handshake data bus at each corner
+(``paths_tck_to_clk_<corner>.rpt``, ``paths_clk_to_tck_<corner>.rpt`` in the
+flow's reports), and their slack is part of the worst setup slack.
+``syn/pnr/check.py`` then fails a run on any of the following:
 
 * a flow or synthesis exit code other than 0, or a missing run time,
 * a missing or unreadable ``layout.rpt``, router DRC report or routed netlist,

@@ -16,10 +16,53 @@ set has_tck [expr {[llength [get_ports -quiet tck]] > 0}]
 
 if {$has_tck} {
   create_clock -name tck -period $tck_period [get_ports tck]
+}
 
-  # The TAP meets the main clock only through the synchronizer wrappers and
-  # the configuration handshake, so no path between the two clocks is timed.
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+# ----------------------------------------------------------------------------
+# Clock crossings
+# ----------------------------------------------------------------------------
+
+# The TAP side lies under u_tap_cfg in the chip and at the top of its own
+# unit run. A crossing that names no register stops the read, so that a
+# renamed register cannot leave its crossing timed as a synchronous path.
+proc sw_tap_cells {patterns} {
+  set names {}
+  foreach pattern $patterns {
+    lappend names $pattern u_tap_cfg/$pattern
+  }
+  set cells [get_cells -quiet $names]
+  if {[llength $cells] == 0} {
+    error "sw_psn.sdc: no TAP register matches $patterns"
+  }
+  return $cells
+}
+
+if {$has_tck} {
+  set request_sync [sw_tap_cells {u_xfer/u_sync_tap/*}]
+  set ack_sync     [sw_tap_cells {u_sync_clk/*}]
+  set request_bus  [sw_tap_cells {xfer_write* xfer_addr* xfer_data*}]
+  set command_regs [sw_tap_cells {u_xfer/cfg_req*}]
+  set result_bus   [sw_tap_cells {u_xfer/result_err* u_xfer/result_data* u_xfer/result_crc*}]
+  set mailbox_regs [sw_tap_cells {g_mailbox*/hold_error* g_mailbox*/hold_addr* \
+                                  g_mailbox*/hold_data*}]
+
+  # The request, alive, acknowledge and idle bits cross only into the first
+  # flops of the synchronizer wrappers, which resolve a metastable sample.
+  set_false_path -from [get_clocks tck] -to $request_sync
+  set_false_path -from [get_clocks clk] -to $ack_sync
+
+  # The handshake data buses pass no synchronizer. Each bus is loaded at the
+  # edge that raises its request or acknowledge, and the far side samples it
+  # no sooner than two periods of its own clock later. A bound of one clk
+  # period leaves the synchronizer at least one period to resolve. The clock
+  # trees of the two domains are unrelated, so their latency is left out.
+  set_max_delay -ignore_clock_latency $clk_period -from $request_bus -to $command_regs
+  set_max_delay -ignore_clock_latency $clk_period -from $result_bus -to $mailbox_regs
+
+  # Both buses hold still from the load until the far side has taken them,
+  # so there is no hold check across the crossing.
+  set_false_path -hold -from $request_bus -to $command_regs
+  set_false_path -hold -from $result_bus -to $mailbox_regs
 }
 
 # ----------------------------------------------------------------------------

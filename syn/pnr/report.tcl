@@ -90,3 +90,14 @@ foreach corner $::env(CORNERS) {
       > [file join $::env(REPORTS_DIR) paths_${check}_$corner.rpt]
   }
 }
+
+# Handshake data buses between clk and tck, where the run has both clocks
+if {[llength [get_clocks -quiet tck]] > 0} {
+  foreach corner $::env(CORNERS) {
+    foreach {from to} {tck clk clk tck} {
+      report_checks -path_delay max -from [get_clocks $from] -to [get_clocks $to] \
+        -scenes $corner -group_path_count 5 -format full_clock_expanded \
+        > [file join $::env(REPORTS_DIR) paths_${from}_to_${to}_$corner.rpt]
+    }
+  }
+}

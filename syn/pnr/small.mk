@@ -12,6 +12,7 @@ export CORE_UTILIZATION = 32
 
 include $(dir $(lastword $(MAKEFILE_LIST)))common.mk
 
-# Hold is repaired with more margin here, because at 0.2 ns the routed small
-# build kept -0.031 ns of hold slack at the slow corner.
-export HOLD_SLACK_MARGIN = 0.3
+# Hold is repaired with more margin here, because the routed small build
+# kept -0.031 ns of hold slack at the slow corner with 0.2 ns and -0.046 ns
+# with 0.3 ns.
+export HOLD_SLACK_MARGIN = 0.4

@@ -1147,6 +1147,12 @@ in every cycle the register that was loaded only at the fit before. The fit
 decision, which counts the column groups left over, is therefore not in
 front of the record register. No latency at the ports changed.
 
+The fail store keeps its rows in the order in which they first failed. The
+two rows of a selected pair are compared and swapped into address order
+before they are given to the available spare rows, so the lower address goes
+to the lower spare index. The left-over column groups are taken from the
+group mask in ascending order and need no compare.
+
 12 Transparent Memory Test
 ==========================
 

@@ -281,6 +281,7 @@ module sw_bira #(
   // --------------------------------------------------------------------------
 
   logic    [       SPARES-1:0][ROW_W-1:0] row_pick;
+  logic    [       SPARES-1:0][ROW_W-1:0] row_sorted;
   logic    [       SPARES-1:0][COL_W-1:0] col_pick;
   logic    [       PICK_W-1:0]            pick_rank;
   logic    [GROUP_COUNT_W-1:0]            covered_rank;
@@ -288,7 +289,7 @@ module sw_bira #(
   logic    [GROUP_COUNT_W-1:0]            col_rank;
   repair_t                                rec_next;
 
-  // Selected rows and covered groups in ascending order
+  // Selected rows in store order, covered groups in ascending order
   always_comb begin
     row_pick = '0;
     col_pick = '0;
@@ -310,6 +311,16 @@ module sw_bira #(
     end
   end
 
+  // The store keeps rows in the order of their first fail, so a selected
+  // pair is swapped into address order before it reaches the spares.
+  always_comb begin
+    row_sorted = row_pick;
+    if (pick_rank > PICK_W'(1) && row_pick[0] > row_pick[1]) begin
+      row_sorted[0] = row_pick[1];
+      row_sorted[1] = row_pick[0];
+    end
+  end
+
   // Available spares take them in index order
   always_comb begin
     rec_next = '0;
@@ -319,7 +330,7 @@ module sw_bira #(
       if (row_avail_q[spare]) begin
         if (row_rank < selected_count) begin
           rec_next.row_en[spare]   = 1'b1;
-          rec_next.row_addr[spare] = row_pick[row_rank[SPARE_COUNT_W-1:0]];
+          rec_next.row_addr[spare] = row_sorted[row_rank[SPARE_COUNT_W-1:0]];
         end
         row_rank = row_rank + 1'b1;
       end
@@ -485,6 +496,11 @@ module sw_bira #(
 
   a_records_have_addresses :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> records_have_addresses());
+
+  a_records_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (&rec.row_en -> rec.row_addr[0] < rec.row_addr[1]) &&
+      (&rec.col_en -> rec.col_addr[0] < rec.col_addr[1]));
 
   a_records_cover_store :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -707,6 +707,10 @@ package tb_bira_pkg;
     int              result_count   [        4];
     int              worst_latency;
 
+    // outputs of the last memory
+    logic            [1:0] last_result;
+    sw_repair_t            last_rec;
+
     function new(virtual bira_if vif);
       this.vif = vif;
     endfunction
@@ -795,8 +799,10 @@ package tb_bira_pkg;
 
     // late_fail and late_end give the earliest cycle after the end of the
     // test at which a fail or a second end is presented during allocation.
+    // With in_order the fails arrive once, in the order of the map's faults.
     task automatic run_map(fault_map map, string label, bit abort_after_end = 1'b0,
-                           bit stray = 1'b0, int late_fail = 0, int late_end = 0);
+                           bit stray = 1'b0, int late_fail = 0, int late_end = 0,
+                           bit in_order = 1'b0);
       cell_t            cells         [$];
       cell_t            stream        [$];
       string            errors        [$];
@@ -810,9 +816,12 @@ package tb_bira_pkg;
       int               gap;
       bit               late_sent;
 
+      last_result = 'x;
+      last_rec    = 'x;
       map.observe(map.applied, cells);
       verdict = search.decide(map, witness);
-      build_stream(cells, stream);
+      if (in_order) stream = cells;
+      else build_stream(cells, stream);
 
       // One fail outside the geometry
       if (stray) begin
@@ -904,8 +913,10 @@ package tb_bira_pkg;
       if (latency > worst_latency) worst_latency = latency;
       if (vif.busy !== 1'b0) errors.push_back("busy with done");
 
-      result = vif.result;
-      rec    = vif.rec;
+      result      = vif.result;
+      rec         = vif.rec;
+      last_result = result;
+      last_rec    = rec;
       cycle();
       if (vif.done !== 1'b0) errors.push_back("done longer than one cycle");
       repeat (draw.range(
@@ -992,6 +1003,18 @@ package tb_bira_pkg;
               errors.push_back($sformatf("address on disabled spare row %0d", i));
             if (!rec.col_en[i] && rec.col_addr[i] != '0)
               errors.push_back($sformatf("address on disabled spare column %0d", i));
+          end
+
+          // Lowest address to the lowest spare index
+          for (int i = 0; i < SPARES; i++) begin
+            for (int j = i + 1; j < SPARES; j++) begin
+              if (rec.row_en[i] && rec.row_en[j] && rec.row_addr[i] >= rec.row_addr[j])
+                errors.push_back($sformatf("spare rows %0d and %0d at %0d and %0d", i, j,
+                                           rec.row_addr[i], rec.row_addr[j]));
+              if (rec.col_en[i] && rec.col_en[j] && rec.col_addr[i] >= rec.col_addr[j])
+                errors.push_back($sformatf("spare columns %0d and %0d at %0d and %0d", i, j,
+                                           rec.col_addr[i], rec.col_addr[j]));
+            end
           end
           map.observe(merge_repair(map.applied, rec), left);
           if (left.size() != 0) begin
@@ -1089,6 +1112,35 @@ package tb_bira_pkg;
       late_case("directed end_late_allocation", MAP_DENSE, 0, 12);
     endtask
 
+    // Row 179 stuck at 1 fails in the r0 pass of up(w0, r0); up(w1, r1) and
+    // row 58 stuck at 0 in the r1 pass, so the store holds 179 first. The
+    // spare rows must still take them in address order.
+    task automatic spare_row_order();
+      fault_map   map;
+      string      errors  [$];
+      sw_repair_t expected;
+
+      map         = new();
+      map.kind    = MAP_FULL_ROW;
+      map.rows    = 256;
+      map.cols    = 4;
+      map.applied = '0;
+      map.add_full_row(179);
+      map.add_full_row(58);
+      map.settle();
+      run_map(map, "directed spare_row_order", 1'b0, 1'b0, 0, 0, 1'b1);
+
+      expected             = '0;
+      expected.row_en      = '1;
+      expected.row_addr[0] = ROW_W'(58);
+      expected.row_addr[1] = ROW_W'(179);
+      if (last_result !== RESULT_REPAIRED || last_rec !== expected)
+        errors.push_back($sformatf("result %0d%s, expected %0d%s", last_result,
+                                   repair_text(last_rec), RESULT_REPAIRED,
+                                   repair_text(expected)));
+      record(errors.size() == 0, "directed spare_row_order records", errors, map);
+    endtask
+
     // Fails while allocation runs, in its first cycle, in the cycle that
     // decides the result and later. They run in a bench of their own, so the
     // main bench keeps its maps and its count of checks.
@@ -1172,7 +1224,10 @@ package tb_bira_pkg;
         map = maker.make(maker.pick_kind());
         run_map(map, $sformatf("map %0d %s", n, map.kind.name()));
       end
-      if (!late_only && !campaign) busy_ends();
+      if (!late_only && !campaign) begin
+        busy_ends();
+        spare_row_order();
+      end
       repeat (4) cycle();
 
       // Summary

@@ -23,16 +23,16 @@ if {$has_tck} {
 # ----------------------------------------------------------------------------
 
 # The TAP side lies under u_tap_cfg in the chip and at the top of its own
-# unit run. A crossing that names no register stops the read, so that a
+# unit run. A pattern that matches no register stops the read, so that a
 # renamed register cannot leave its crossing timed as a synchronous path.
 proc sw_tap_cells {patterns} {
-  set names {}
+  set cells {}
   foreach pattern $patterns {
-    lappend names $pattern u_tap_cfg/$pattern
-  }
-  set cells [get_cells -quiet $names]
-  if {[llength $cells] == 0} {
-    error "sw_psn.sdc: no TAP register matches $patterns"
+    set found [get_cells -quiet [list $pattern u_tap_cfg/$pattern]]
+    if {[llength $found] == 0} {
+      error "sw_psn.sdc: no TAP register matches $pattern"
+    }
+    set cells [concat $cells $found]
   }
   return $cells
 }

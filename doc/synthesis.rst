@@ -845,12 +845,13 @@ the IHP SG13G2 platform. The runs go one after another on four cores
 ``tools/``, and the flow settings are in ``syn/pnr``, one file per run beside
 ``common.mk``, ``pdn.tcl`` and ``report.tcl``.
 
-The die is square and sized for 40 % cell utilization inside a 20 um core
-margin, which leaves room for the kit's power ring. Placement aims at a
-density of 0.60. Timing is analysed at two corners, slow (1.08 V, 125 C) and
-fast (1.32 V, -40 C for the cells and -55 C for the macros), and hold is
-repaired to a margin of 0.2 ns. Up to the floorplan the asynchronous reset
-pins stay untimed. From placement on the flow reads the SDC with
+The die is square and sized for 40 % cell utilization (32 % in the
+``small`` run) inside a 20 um core margin, which leaves room for the kit's
+power ring. Placement aims at a density of 0.60. Timing is analysed at two
+corners, slow (1.08 V, 125 C) and fast (1.32 V, -40 C for the cells and
+-55 C for the macros), and hold is repaired to a margin of 0.2 ns (0.4 ns in
+the ``small`` run). Up to the floorplan the asynchronous reset pins stay
+untimed. From placement on the flow reads the SDC with
 ``TIME_RESETS=1``, so recovery and removal checks are timed at both corners.
 
 The table lists the runs.

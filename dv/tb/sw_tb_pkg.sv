@@ -29,6 +29,7 @@ package sw_tb_pkg;
   // Test groups
   `include "tb_scan_tests.svh"
   `include "tb_tap_tests.svh"
+  `include "tb_tap_pulse_tests.svh"
   `include "tb_src_tests.svh"
   `include "tb_mem_tests.svh"
   `include "tb_transparent_tests.svh"

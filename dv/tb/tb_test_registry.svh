@@ -22,6 +22,11 @@ class tb_test_registry;
         return group;
       end
 
+      "tap_rst_pulse_sweep", "tap_rst_pulse_twice", "tap_rst_first_update": begin
+        tb_tap_pulse_tests group = new(env);
+        return group;
+      end
+
       "src_basic", "src_refetch", "src_errors", "src_4k", "src_reset", "src_mode_switch",
       "src_hold": begin
         tb_src_tests group = new(env);

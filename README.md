@@ -634,3 +634,20 @@ check, or a weakness found by a probe or by reasoning.
     repair margin of 0.3 ns in `syn/pnr/small.mk` that release 1.0 needed
     for -0.031 ns. This is its first attempt on the design with the
     transparent test. A second attempt with a margin of 0.4 ns was started and had not ended when this work landed, so no second figure exists.
+63. A short `rst_n` pulse breaks the TAP mailboxes (interface
+    specification, section 14.8). `tap_rst_pulse_sweep` and
+    `tap_rst_pulse_twice` fail on both builds and are listed in
+    `dv/known_failures.list`. With a pulse of 2 to 5 `clk` cycles, a write
+    that its mailbox reports LOST lands after the release, a pending
+    mailbox returns the lost operation's data and CRC as a normal result
+    while its own write is never done, and a write that completed before
+    the reset is done again after it. A pulse of 20 cycles shows none of
+    this. `tap_rst_first_update`, an Update-DR in the first TCK cycle after
+    the release, passes.
+64. The pulse tests tell which operation was in progress at the reset only
+    from the mailbox outcomes and the registers after the release, because
+    the specification gives no cycle bound for it. A write that completed
+    before the reset and is done again after the release looks like one that
+    was pending. `tap_rst_pulse_sweep` catches it only by comparing each
+    fall with the same fall under a pulse of 20 cycles, and
+    `tap_rst_pulse_twice` has no such reference and cannot catch it.

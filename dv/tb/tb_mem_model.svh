@@ -430,6 +430,43 @@ class tb_mem_model;
     return "";
   endfunction
 
+  // New rows take the available spare rows from the lowest index up, in
+  // ascending address order, and new column groups likewise
+  function string order_error(sw_repair_t repair);
+    int  row_new[$];
+    int  col_new[$];
+    int  row_free[$];
+    int  col_free[$];
+    for (int s = 0; s < 2; s++) begin
+      if (row_avail[s]) row_free.push_back(s);
+      if (col_avail[s]) col_free.push_back(s);
+      if (repair.row_en[s] != applied.row_en[s] || repair.row_addr[s] != applied.row_addr[s])
+        row_new.push_back(s);
+      if (repair.col_en[s] != applied.col_en[s] || repair.col_addr[s] != applied.col_addr[s])
+        col_new.push_back(s);
+    end
+    foreach (row_new[i]) begin
+      if (row_new[i] != row_free[i])
+        return $sformatf("spare row %0d taken while spare row %0d was free", row_new[i],
+                         row_free[i]);
+      if (i > 0 && repair.row_addr[row_new[i]] <= repair.row_addr[row_new[i-1]])
+        return $sformatf("spare row %0d holds row %0d, below row %0d of spare row %0d",
+                         row_new[i], repair.row_addr[row_new[i]],
+                         repair.row_addr[row_new[i-1]], row_new[i-1]);
+    end
+    foreach (col_new[i]) begin
+      if (col_new[i] != col_free[i])
+        return $sformatf("spare column group %0d taken while spare column group %0d was free",
+                         col_new[i], col_free[i]);
+      if (i > 0 && repair.col_addr[col_new[i]] <= repair.col_addr[col_new[i-1]])
+        return $sformatf(
+            "spare column group %0d holds group %0d, below group %0d of spare column group %0d",
+            col_new[i], repair.col_addr[col_new[i]], repair.col_addr[col_new[i-1]],
+            col_new[i-1]);
+    end
+    return "";
+  endfunction
+
   // Spare 1 of a kind holds an address that failed and only spare 0 of that
   // kind is available, so spare 0 must not take that address
   function bit hidden();

@@ -780,6 +780,12 @@ class tb_mem_tests extends tb_test_base;
 
     if (reason != "") log.error($sformatf("%s: %s (port %h, applied %h, fails%s)", label, reason,
                                           repair_now, model.applied, model.describe_fails()));
+
+    // A safe repair in the wrong spare order still counts as repaired
+    if (changed && reason == "" && model.order_error(repair_now) != "")
+      log.error($sformatf("%s: %s (port %h, applied %h, fails%s)", label,
+                          model.order_error(repair_now), repair_now, model.applied,
+                          model.describe_fails()));
     if (repairable && !changed && model.fails.size() != 0) begin
       if (strict)
         log.error($sformatf("%s: left unrepaired, the search repairs it (fails%s)", label,

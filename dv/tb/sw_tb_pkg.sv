@@ -32,6 +32,7 @@ package sw_tb_pkg;
   `include "tb_tap_pulse_tests.svh"
   `include "tb_src_tests.svh"
   `include "tb_mem_tests.svh"
+  `include "tb_spare_order_tests.svh"
   `include "tb_transparent_tests.svh"
   `include "tb_fuse_tests.svh"
   `include "tb_guard_tests.svh"

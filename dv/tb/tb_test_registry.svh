@@ -39,6 +39,11 @@ class tb_test_registry;
         return group;
       end
 
+      "spare_row_order": begin
+        tb_spare_order_tests group = new(env);
+        return group;
+      end
+
       "transparent_keep", "transparent_programs", "transparent_read_first",
       "transparent_faults", "transparent_abort", "transparent_hold", "transparent_intact",
       "transparent_conflicts", "transparent_geometry", "transparent_cycles",

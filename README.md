@@ -651,3 +651,13 @@ check, or a weakness found by a probe or by reasoning.
     was pending. `tap_rst_pulse_sweep` catches it only by comparing each
     fall with the same fall under a pulse of 20 cycles, and
     `tap_rst_pulse_twice` has no such reference and cannot catch it.
+65. The redundancy analysis gives the selected rows to the spare rows in the
+    order in which they first failed, not in ascending address order
+    (interface specification, section 17.5). `spare_row_order` fails on both
+    builds: with row 179 failing before row 58, spare row 0 holds row 179
+    at the repair port, in REPAIR and in the burned fuse records. The memory
+    reference model now checks the order, so `mem_march` (both builds),
+    `mem_soft_repair` (small build) and `mem_campaign` fail too. All are
+    listed in `dv/known_failures.list`. The repair rate of `mem_campaign`
+    is unchanged, because a repair in the wrong order covers the same
+    addresses.

@@ -127,11 +127,16 @@ The table lists the base class and the groups.
    * - ``tb_tap_tests``
      - IDCODE, SIB paths, configuration and readback over the TAP, TCK
        rates, TAP and APB4 on one register, and the resets
+   * - ``tb_tap_pulse_tests``
+     - Mailbox operations across short ``rst_n`` pulses
    * - ``tb_src_tests``
      - In-system source fetch, refetch, errors, 4 KiB crossings, reset, mode
        switch and hold
    * - ``tb_mem_tests``
      - Memory test, repair and the memory repair campaign
+   * - ``tb_spare_order_tests``
+     - Spare row order of one repair, at the port, in REPAIR and in the
+       burned fuse records, on the steps of ``tb_mem_tests``
    * - ``tb_transparent_tests``
      - Transparent in-field March test, ABORT in both modes and the in-field
        campaign, on the steps of ``tb_mem_tests``
@@ -249,7 +254,9 @@ Interface Specification.
    * - Resets (11, 14.8, 16.7)
      - ``reset_mid_frame``, ``reset_rst_only``, ``reset_trst_only``,
        ``reset_both``, ``src_reset``, ``reset_rst_release``,
-       ``reset_trst_release``, ``tap_trst_guard``
+       ``reset_trst_release``, ``tap_trst_guard``,
+       ``tap_rst_pulse_sweep``, ``tap_rst_pulse_twice``,
+       ``tap_rst_first_update`` (section 2.9)
      - every unit run
      - ``c_mailbox_reset_capture``, ``c_mailbox_lost``
    * - Concurrent access and registers (12, 13)
@@ -282,12 +289,14 @@ Interface Specification.
      - None
      - None (section 3)
    * - Redundancy analysis (17)
-     - ``mem_smoke``, ``mem_march``, ``mem_corners``, ``mem_campaign``
+     - ``mem_smoke``, ``mem_march``, ``mem_corners``, ``mem_campaign``,
+       ``spare_row_order``
      - ``bira``, ``bira_late``, ``bist``
      - ``c_bist_run_done`` and the testbench points of section 2.1
    * - Memory test and repair (18)
      - ``mem_smoke``, ``mem_march``, ``mem_confirm``, ``mem_corners``,
-       ``mem_soft_repair``, ``mem_reset``, ``mem_campaign``
+       ``mem_soft_repair``, ``mem_reset``, ``mem_campaign``,
+       ``spare_row_order``
      - ``bist``, ``chain``, ``ram``
      - ``c_bist_run_done`` and the testbench points of section 2.1
    * - Transparent March test (3.6, 18.8 to 18.12)
@@ -380,7 +389,12 @@ address counts as covered when the new repair moves it to another word, so a
 lower-numbered spare hidden behind an enabled one (section 17.8) covers
 nothing. The repair that the design chose is checked against the rules of
 section 17.6: only available spares, at least one, each on an address that
-failed, and every failing address covered.
+failed, and every failing address covered. Its spare order is checked
+against section 17.5: new rows take the available spare rows from the lowest
+index up in ascending address order, and new column groups the available
+spare column groups likewise. A repair in the wrong order is an error but
+still counts as repaired in the repair rate, because it covers the same
+addresses.
 
 After every run the test compares, for each group, RESULT and REPAIR of
 every memory, CTRL, MEM_SELECT, FAILS, INTERMITTENTS, SUMMARY, STATUS and
@@ -489,6 +503,16 @@ The tests are listed below. Each runs on both builds with seed 1, except
      - ``rst_n`` during a run. No memory access in reset, every spare
        disabled, the BIST registers at reset values, a register read in
        the first cycle after the release, and a full run afterwards
+   * - ``spare_row_order``
+     - A 256 x 4 memory of a group drawn from the seed, every cell of row
+       179 stuck at 1 and every cell of row 58 stuck at 0, under the program
+       up(w0, r0); up(w1, r1) with R = 3 and the solid background, so row
+       179 fails first. Spare row 0 must hold row 58 and spare row 1 row 179
+       at the repair port and in REPAIR (sections 17.5 and 18.9), with
+       RESULT REPAIRED and 8 solid fails. A programming run on the blank
+       array must then burn one insertion at word 0 whose records give the
+       same two rows, read from both copies with the header CRC checked
+       (sections 18.7, 19.1 and 19.3)
    * - ``mem_campaign``
      - Random maps of every kind but clean on 16 memories per run until 1000
        maps with fails, with a four-operation March program in random
@@ -1477,6 +1501,95 @@ require was not hit.
      - ``transparent_hold`` (PASS, HOLD_TIMEOUT, HOLD_LOST),
        ``transparent_intact`` (the first four), ``transparent_faults``
        (FAIL), ``transparent_abort`` (PASS, ABORTED)
+
+2.9 Short rst_n Pulses at the TAP
+---------------------------------
+
+These tests check the mailboxes across an ``rst_n`` pulse that falls while
+mailbox operations are in flight (sections 11, 14.5, 14.6 and 14.8 of the
+Interface Specification). Each point gives GO to the mailboxes of one node
+and one BIST group in one Update-DR: the node writes 0x100 to CHAIN_LEN of
+chain 0 (offset 0x100) and the group writes 0x200 to HOLD_LIMIT (offset
+0x024). TCK runs at 20 MHz and ``clk`` at 80 MHz. The fall is counted in
+``clk`` cycles from the first falling ``clk`` edge after the Update-DR
+edge. The host keeps TCK running in Run-Test/Idle through the pulse and
+until the fuse load after the release has ended, spends 54 more cycles in
+Run-Test/Idle and captures both mailboxes. It captures up to eight more
+times, 12 cycles apart, while either mailbox is BUSY, and then reads both
+registers over APB4. The small build uses node 0 and group 1, the large
+build a node and a group drawn from the seed. The eFuse model answers reads
+after 4 cycles to keep the loads short.
+
+Each mailbox is judged from its capture and its register as the table shows.
+The reset values are 0 for CHAIN_LEN and 0x400 for HOLD_LIMIT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Capture
+     - Register
+     - Outcome
+   * - BUSY after the last capture
+     - Any
+     - Error
+   * - ERROR and LOST
+     - Reset value
+     - Lost at the reset
+   * - ERROR and LOST
+     - Any other value
+     - Error, the lost write landed after the release
+   * - ERROR without LOST
+     - Any
+     - Error
+   * - Its own data and CRC
+     - Reset value
+     - Completed before the reset
+   * - Its own data and CRC
+     - Value written
+     - Performed after the release
+   * - Other data or CRC
+     - Any
+     - Error
+
+Operations run one at a time, lowest SIB first, so the two outcomes of a
+point must fit one order. After a single pulse, a node operation that was
+lost or performed after the release leaves the group's operation pending,
+so the group's must be performed after the release. A group operation that
+was lost or completed before the reset needs the node's to have completed
+before the reset. A pulse that falls within 3 cycles leaves the group's
+operation pending, because the node's cannot have returned its result
+within one TCK cycle. The state when ``rst_n`` falls does not depend on the
+width of the pulse, so the outcomes at one fall must be the same for every
+width. The table lists the tests. Each runs on both builds with seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Content
+   * - ``tap_rst_pulse_sweep``
+     - One pulse falling 0 to 48 cycles after the Update-DR, every cycle on
+       the small build and every second cycle on the large build
+       (``+FALL_STEP=2``), each with widths of 20, 2, 3, 4 and 5 cycles.
+       Fails also when no point loses the node's operation or no point
+       loses the group's. Prints one row of outcomes per width
+   * - ``tap_rst_pulse_twice``
+     - A pulse of 2 cycles falling 2, 12 or 40 cycles after the Update-DR,
+       and a second pulse 0, 1, 2, 3, 4, 6, 8, 12, 16 or 24 cycles after its
+       release, of 2 or 5 cycles (0, 3, 8 or 16 cycles and 2 cycles on the
+       large build). Only the order rule that holds across two resets is
+       applied: a node operation performed after the last release needs the
+       group's to be performed after it too
+   * - ``tap_rst_first_update``
+     - A CONFIG scan with GO for both mailboxes waits in Exit1-DR with TCK
+       stopped while a pulse of 2, 3, 5 or 20 cycles passes, and Update-DR
+       follows ``clk`` edge 2 of the release (section 11) by 0 to 3 cycles.
+       Once more with TCK running in Pause-DR through the pulse, and
+       Update-DR as soon as it has ended. Both operations must complete
+       with their own results, and both registers must read the values
+       written
 
 3 Cover Points
 ==============

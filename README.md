@@ -656,8 +656,8 @@ check, or a weakness found by a probe or by reasoning.
     (interface specification, section 17.5). `spare_row_order` fails on both
     builds: with row 179 failing before row 58, spare row 0 holds row 179
     at the repair port, in REPAIR and in the burned fuse records. The memory
-    reference model now checks the order, so `mem_march` (both builds),
-    `mem_soft_repair` (small build) and `mem_campaign` fail too. All are
+    reference model now checks the order, so `mem_march` and
+    `mem_soft_repair` (both builds) and `mem_campaign` fail too. All are
     listed in `dv/known_failures.list`. The repair rate of `mem_campaign`
     is unchanged, because a repair in the wrong order covers the same
     addresses.

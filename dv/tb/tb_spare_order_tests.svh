@@ -181,8 +181,9 @@ class tb_spare_order_tests extends tb_mem_tests;
       else rows_seen[records[r].spare] = records[r].address;
     end
     if (rows_seen[0] != LATE_ROW || rows_seen[1] != EARLY_ROW)
-      log.error($sformatf("burned spare row 0 = row %0d, spare row 1 = row %0d, expected %0d and %0d",
-                          rows_seen[0], rows_seen[1], LATE_ROW, EARLY_ROW));
+      log.error($sformatf(
+                "burned spare row 0 = row %0d, spare row 1 = row %0d, expected %0d and %0d",
+                rows_seen[0], rows_seen[1], LATE_ROW, EARLY_ROW));
 
     memory_state(memory).clear_faults();
   endtask

@@ -170,7 +170,7 @@ class tb_tap_pulse_tests extends tb_test_base;
   // Outcome of one mailbox from its capture and its register. A lost write
   // must leave the reset value; a completed one carries its own data and CRC.
   function outcome_e judge(sw_tap_mb_status_t status, bit [19:0] address, bit [31:0] written,
-                           bit [31:0] reset_value, bit [31:0] register, string who,
+                           bit [31:0] reset_value, bit [31:0] register_value, string who,
                            string what);
     string name = $sformatf("%s: %s mailbox", what, who);
     if (status.busy) return BROKEN;
@@ -178,10 +178,10 @@ class tb_tap_pulse_tests extends tb_test_base;
     if (!status.spare_zero) log.error($sformatf("%s: unlisted status bits set", name));
     if (status.lost) begin
       if (!status.error) log.error($sformatf("%s: LOST without ERROR", name));
-      if (register !== reset_value) begin
+      if (register_value !== reset_value) begin
         log.error($sformatf(
                   "%s: LOST, yet the register reads 0x%08h after the release (reset value 0x%08h)",
-                  name, register, reset_value));
+                  name, register_value, reset_value));
         return BROKEN;
       end
       return LOST;
@@ -196,10 +196,10 @@ class tb_tap_pulse_tests extends tb_test_base;
                 name, status.data, status.crc, written, readback_crc(address, written)));
       return BROKEN;
     end
-    if (register === written) return DONE_AFTER;
-    if (register === reset_value) return DONE_BEFORE;
+    if (register_value === written) return DONE_AFTER;
+    if (register_value === reset_value) return DONE_BEFORE;
     log.error($sformatf("%s: register reads 0x%08h, neither 0x%08h nor the reset value", name,
-                        register, written));
+                        register_value, written));
     return BROKEN;
   endfunction
 

@@ -29,8 +29,10 @@ package sw_tb_pkg;
   // Test groups
   `include "tb_scan_tests.svh"
   `include "tb_tap_tests.svh"
+  `include "tb_tap_pulse_tests.svh"
   `include "tb_src_tests.svh"
   `include "tb_mem_tests.svh"
+  `include "tb_spare_order_tests.svh"
   `include "tb_transparent_tests.svh"
   `include "tb_fuse_tests.svh"
   `include "tb_guard_tests.svh"

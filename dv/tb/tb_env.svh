@@ -60,6 +60,8 @@ class tb_scoreboard;
   tb_record dropped[$];
   int frames_checked;
   int egress_errors;
+  // Record frames taken from pkt_out since reset
+  int record_frames;
   bit debug;
 
   function new(tb_log log, tb_model model, tb_cores cores, tb_egress_monitor monitor);
@@ -85,7 +87,8 @@ class tb_scoreboard;
     status = take_field(observed, FIELD_BEATS);
     if (frame.source >= 0) egress_status[frame.source] = status;
     if (status[16]) record_history.push_back(status);
-    if (status[31:29] != 0) log.error($sformatf("%s: status RSVD 0x%h", name, status[31:29]));
+    if (status[31:30] != 0) log.error($sformatf("%s: status RSVD 0x%h", name, status[31:30]));
+    if (status[29]) log.error($sformatf("%s: RF set in the header of a delivered frame", name));
     if (!status[16] && status[28]) log.error($sformatf("%s: CUT set without a record", name));
     if (status[27] != expect_item.prov)
       log.error($sformatf("%s: PROV %0b, expected %0b", name, status[27], expect_item.prov));
@@ -128,8 +131,46 @@ class tb_scoreboard;
                 ));
   endfunction
 
+  // Takes a record frame (RF set) from the head of the egress beats. Returns 0 where the head
+  // is not a whole record frame.
+  function bit take_record_frame();
+    bit [31:0] status;
+    bit [31:0] crc;
+    if (monitor.beats.size() < 3 * FIELD_BEATS) return 0;
+    status = take_field(monitor.beats, FIELD_BEATS);
+    if (!status[29]) return 0;
+    if (take_field(monitor.beats, 0) != SYNC_WORD)
+      log.error($sformatf("record frame: sync 0x%08h", take_field(monitor.beats, 0)));
+    if ((status & ~(RECORD_BITS | 32'h2000_0000)) != 0 || !status[16])
+      log.error($sformatf("record frame: status 0x%08h, expected RF, RV, the record and zeros",
+                          status));
+    crc = crc32c_word(32'hFFFF_FFFF, status, 32) ^ 32'hFFFF_FFFF;
+    if (take_field(monitor.beats, 2 * FIELD_BEATS) != crc)
+      log.error($sformatf("record frame: CRC 0x%08h, expected 0x%08h",
+                          take_field(monitor.beats, 2 * FIELD_BEATS), crc));
+    // A mirrored header can take over an owed record frame, so the model bounds them from above
+    if (record_frames >= model.cut_notes)
+      log.error($sformatf("record frame %0d with %0d CUT records without a frame made (%s)",
+                          record_frames + 1, model.cut_notes, decode_record(status)));
+    if (debug) $display("[%0t] RECORD FRAME %s", $time, decode_record(status));
+    record_frames++;
+    for (int i = 0; i < 3 * FIELD_BEATS; i++) begin
+      void'(monitor.beats.pop_front());
+      void'(monitor.beat_cycle.pop_front());
+    end
+    record_history.push_back(status);
+    if (status[16]) begin
+      observed_records.push_back(status);
+      last_record_header = status;
+      record_seen = 1;
+    end
+    return 1;
+  endfunction
+
   function void match();
-    // Frames in framer order, each delivered one against its egress frame
+    // Frames in framer order, each delivered one against its egress frame, with the record
+    // frames between them
+    while (take_record_frame());
     while (event_pos < model.events.size()) begin
       tb_fevent frame = model.events[event_pos];
       int need = frame.stop - frame.start;
@@ -153,6 +194,7 @@ class tb_scoreboard;
         event_pos++;
         continue;
       end
+      while (take_record_frame());
       if (monitor.beats.size() < need) break;
       begin
         beat_t observed[$];
@@ -166,6 +208,7 @@ class tb_scoreboard;
       end
       event_pos++;
     end
+    while (take_record_frame());
 
     // Shifts and captures, with every node on the same packet in the same cycle
     for (int n = 0; n < NODES; n++) begin
@@ -329,6 +372,7 @@ class tb_scoreboard;
     end
     observed_records.delete();
     record_seen = 0;
+    record_frames = 0;
   endfunction
 endclass
 

@@ -192,6 +192,8 @@ class tb_model;
   bit beat_framed;
   pin_held_e cut_held;
   int cuts;
+  // CUT records with CRCE clear, each owed a record frame by the egress
+  int cut_notes;
 
   // Pattern tracker
   bit pattern_open;
@@ -387,6 +389,7 @@ class tb_model;
     pins_off = 0;
     cut_cycle = -1;
     cut_fill = 0;
+    cut_notes = 0;
     pattern_open = 0;
     seq_window   = 8;
     for (int n = 0; n < NODES; n++) begin
@@ -798,6 +801,7 @@ class tb_model;
         current.cut = 1;
       end
       events.push_back(note);
+      cut_notes++;
     end
     if (debug)
       $display("[%0t] PINS given up at cycle %0d, %s: %s", $time, cycle, cut_held.name(),

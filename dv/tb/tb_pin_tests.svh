@@ -44,6 +44,7 @@ class tb_pin_tests extends tb_test_base;
       "pin_cut_short": pin_cut_short();
       "pin_limit_beat": pin_limit_beat();
       "pin_timeout_regs": pin_timeout_regs();
+      "pin_cut_record_frames": pin_cut_record_frames();
       default: log.error($sformatf("test %s is not a pin give-up test", name));
     endcase
   endtask
@@ -574,7 +575,108 @@ class tb_pin_tests extends tb_test_base;
   endtask
 
   // --------------------------------------------------------------------------
-  // 6 Give-up in the reference model alone
+  // 6 Record frames after give-ups at a partial sync word or header
+  // --------------------------------------------------------------------------
+
+  // Each round sends a whole pattern on the pins and then the first beats of the next frame,
+  // 1 to 7 on the 8-bit bus and the sync word alone on the 32-bit bus. A run of that frame's
+  // pattern gives the pins up, so every round makes one CUT record with CRCE clear. Each of
+  // them is owed a record frame, so after a round at most the run frame's record waits.
+  task automatic pin_cut_record_frames();
+    int nodes[$] = '{0};
+    int chains[$] = '{1};
+    bit compare_list[$] = '{0};
+    int rounds = (W == 8) ? 22 : 20;
+    int widest = 2 * FIELD_BEATS - 1;
+    int cut_seen = 0;
+    int flush_id;
+    tb_bank bank = make_bank(nodes, chains, compare_list, W, 4, 64);
+    string what = "pin_cut_record_frames";
+    power_up();
+    setup(bank);
+    write_pin_timeout(64);
+
+    for (int round = 0; round < rounds; round++) begin
+      tb_frame run_frames[$];
+      tb_frame broken[$];
+      tb_src_outcome expected;
+      bit [31:0] status;
+      int counts[$] = '{bank.pattern_length};
+      int held = 1 + round % widest;
+      string step = $sformatf("%s, round %0d with %0d beats held", what, round, held);
+
+      // Whole pattern, then the first beats of the run's frame
+      lead_pattern();
+      split_pattern(counts, broken);
+      add_partial(broken[0], held);
+      run_frames.push_back(broken[0]);
+      env.send();
+      env.wait_sent();
+      env.wait_cycles(4);
+
+      // The run gives the pins up, then its frame passes
+      source.place(run_frames, 'h9000, rng);
+      source.configure(source.slots[0].start, run_frames.size());
+      env.model.pin_waiting = 1;
+      env.model.pin_count = 0;
+      source.deliver(run_frames);
+      source.start();
+      source.wait_end(status);
+      env.model.pins_off = 0;
+      expected = clean_outcome();
+      expected.pin_cut = 1;
+      source.check_outcome(expected, step);
+      source.check_reads(step);
+      source.check_memory(step);
+      env.drain(200);
+      expect_held(HELD_SYNC, step);
+      env.model.cut_cycle = -1;
+
+      // Record queue after the round
+      env.apb.read(REG_STATUS, status);
+      if (status[4]) log.error({step, ": STATUS.REC_OVF set"});
+      $display("RECORDS: %s: %0d waiting, %0d record frames", step, env.model.records.size(),
+               env.board.record_frames);
+      if (env.model.records.size() > 1)
+        log.error($sformatf("%s: %0d records wait after the round, expected at most 1", step,
+                            env.model.records.size()));
+    end
+
+    // One empty frame carries the last record out
+    begin
+      tb_frame flush[$];
+      flush.push_back(env.gen.empty_frame(0, env.shadow[0]));
+      flush_id = flush[0].id;
+      env.flush_sources[flush_id] = 1;
+      env.register_frames(flush);
+      env.stream.add_frame(flush[0], 40);
+      env.send();
+      env.drain(200);
+    end
+    if (env.model.records.size() != 1 || env.model.records[0].source != flush_id)
+      log.error($sformatf("%s: %0d records wait after one empty frame, expected its own alone",
+                          what, env.model.records.size()));
+
+    // Every CUT record once, in order, and none dropped
+    foreach (env.board.record_history[i]) if (env.board.record_history[i][28]) begin
+      if (env.board.record_history[i][17])
+        log.error($sformatf("%s: CUT record with CRCE (%s)", what,
+                            env.board.decode_record(env.board.record_history[i])));
+      cut_seen++;
+    end
+    if (cut_seen != rounds)
+      log.error($sformatf("%s: %0d CUT records seen for %0d give-ups", what, cut_seen, rounds));
+    // Each give-up finds the lead frame's record waiting and no egress frame in progress
+    if (env.board.record_frames != rounds)
+      log.error($sformatf("%s: %0d record frames for %0d give-ups", what,
+                          env.board.record_frames, rounds));
+    env.board.final_check(2, env.flush_sources);
+    env.check_registers();
+    expect_captures(2 * rounds, what);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 7 Give-up in the reference model alone
   // --------------------------------------------------------------------------
 
   function tb_model fresh_model(tb_bank bank, tb_gen gen);

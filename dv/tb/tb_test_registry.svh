@@ -82,7 +82,7 @@ class tb_test_registry;
       "pin_model", "pin_cut_locked", "pin_cut_prov", "pin_cut_sync", "pin_cut_header",
       "pin_cut_stray", "pin_cut_adopt", "pin_cut_noise", "pin_cut_max", "pin_cut_short",
       "pin_cut_after_last", "pin_cut_abort", "pin_limit_beat",
-      "pin_timeout_regs": begin
+      "pin_timeout_regs", "pin_cut_record_frames": begin
         tb_pin_tests group = new(env);
         return group;
       end

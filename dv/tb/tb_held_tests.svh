@@ -22,6 +22,7 @@ class tb_held_tests extends tb_test_base;
       "held_fail_hunt": held_fail_hunt();
       "held_window": held_window();
       "held_bank_rule": held_bank_rule();
+      "held_makeup": held_makeup('{0, 1, 2});
       default: log.error($sformatf("test %s is not a held frame test", name));
     endcase
   endtask
@@ -735,5 +736,119 @@ class tb_held_tests extends tb_test_base;
     check_counter(CNT_LOCK_LOSS, lost.size(), what);
     check_counter(CNT_ABANDONED, lost.size(), what);
     expect_captures(14 - lost.size(), what);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 8 Delay of an adoption made up before the next one
+  // --------------------------------------------------------------------------
+
+  // No node, P = W, L = 1 and a limit of 64, so a frame of n packets takes n payload beats
+  task automatic bare_setup();
+    int none[$];
+    bit modes[$];
+    tb_bank bank = make_bank(none, none, modes, W, 1, 64);
+    power_up();
+    env.model.check_truth = 1;
+    env.program_bank(0, bank);
+    env.apb.write(REG_SEQ_WINDOW, 40);
+    env.model.seq_window = 40;
+  endtask
+
+  function void add_beat(beat_t data, int idle = 0);
+    tb_beat_t item;
+    item.data = data;
+    item.idle = idle + env.stream.pending_idle;
+    item.frame_id = -1;
+    item.index = 0;
+    env.stream.items.push_back(item);
+    env.stream.pending_idle = 0;
+  endfunction
+
+  // Sync word and header of a false frame, two zero beats and a real frame, with the false
+  // frame's claimed end on the given beat of the real frame. Returns the false COUNT.
+  function int add_wrapped(bit [7:0] false_seq, tb_frame inner, int end_beat);
+    int count = 2 * FIELD_BEATS + 2 + end_beat + 1 - 3 * FIELD_BEATS;
+    bit [31:0] header = make_header(0, 0, 0, false_seq, count);
+    for (int j = 0; j < FIELD_BEATS; j++) add_beat(beat_t'(SYNC_WORD >> (j * W)));
+    for (int j = 0; j < FIELD_BEATS; j++) add_beat(beat_t'(header >> (j * W)));
+    for (int j = 0; j < 2; j++) add_beat('0);
+    env.stream.add_frame(inner);
+    return count;
+  endfunction
+
+  function void add_orphans(int frames, int packets, ref tb_frame all[$]);
+    for (int f = 0; f < frames; f++) begin
+      tb_frame frame = orphan_frame(0, packets);
+      env.stream.add_frame(frame);
+      all.push_back(frame);
+    end
+  endfunction
+
+  // Frames s and s + 1, then false frames around real ones: P (s + 3) around R (s + 4),
+  // Q1 (s + 6) around S1 (s + 7) directly after R, a gap, Q2 (s + 9) around S2 (s + 10),
+  // and s + 11 to s + 14. R's adoption owes two cycles and nothing is made up before Q1's
+  // verdict, so S1 is refused. The gap is two hunted beats (0), an idle cycle and a hunted
+  // beat (1) or two idle cycles (2), and S2 is adopted after each.
+  task automatic held_makeup(int gaps[$]);
+    int false_count[$];
+    string what = "make-up of the adoption delay";
+    string steps[$];
+    tb_frame lead[$];
+    tb_frame locked[$];
+    tb_frame adopted[$];
+    tb_frame refused[$];
+    tb_frame later[$];
+    tb_frame trail[$];
+    bare_setup();
+    add_orphans(3, 2, lead);
+    env.stream.add_idle(30);
+
+    foreach (gaps[g]) begin
+      bit [7:0] s = env.gen.next_seq;
+      steps.push_back($sformatf("%s, gap %s", what,
+                                gaps[g] == 0 ? "of two hunted beats" :
+                                gaps[g] == 1 ? "of an idle cycle and a hunted beat" :
+                                "of two idle cycles"));
+      add_orphans(2, 2, locked);
+      env.stream.add_idle(30);
+      env.gen.next_seq = s + 4;
+      adopted.push_back(orphan_frame(0, 2));
+      false_count.push_back(add_wrapped(s + 3, adopted[$], adopted[$].beats.size() - 1));
+      env.gen.next_seq = s + 7;
+      refused.push_back(orphan_frame(0, 2));
+      false_count.push_back(add_wrapped(s + 6, refused[$], refused[$].beats.size() - 1));
+      case (gaps[g])
+        0: begin
+          add_beat('0);
+          add_beat('0);
+        end
+        1: begin
+          env.stream.add_idle(1);
+          add_beat('0);
+        end
+        default: env.stream.add_idle(2);
+      endcase
+      env.gen.next_seq = s + 10;
+      later.push_back(orphan_frame(0, 2));
+      false_count.push_back(add_wrapped(s + 9, later[$], later[$].beats.size() - 1));
+      add_orphans(4, 2, trail);
+      env.stream.add_idle(30);
+    end
+    finish_traffic();
+
+    foreach (steps[g]) begin
+      for (int f = 2 * g; f < 2 * g + 2; f++) expect_delivered(locked[f], 0, 0, steps[g]);
+      expect_adopted(adopted[g], 2, 0, steps[g]);
+      expect_no_record(refused[g], steps[g]);
+      expect_adopted(later[g], 5, 0, steps[g]);
+      for (int f = 4 * g; f < 4 * g + 4; f++) expect_delivered(trail[f], 0, 0, steps[g]);
+    end
+
+    expect_false_frames(false_count, what);
+    if (env.model.refused_adoptions != gaps.size())
+      log.error($sformatf("%s: the model refused %0d adoptions, the stimulus aims at %0d", what,
+                          env.model.refused_adoptions, gaps.size()));
+    check_counter(CNT_ADOPTED, 2 * gaps.size(), what);
+    check_counter(CNT_LOCK_LOSS, 2 * gaps.size(), what);
   endtask
 endclass

@@ -181,6 +181,11 @@ class tb_model;
   tb_fevent events[$];
   bit debug;
 
+  // Cycles of output delay owed by adoptions (section 6.4), below zero as credit
+  int owed;
+  int gap_counted = -1;
+  int refused_adoptions;
+
   // Pin wait of the in-system source, counted at the pins
   int pin_timeout = PIN_TIMEOUT_RESET;
   bit pin_waiting;
@@ -380,6 +385,9 @@ class tb_model;
     in_adopt = 0;
     has_ref = 0;
     delivered_end = 0;
+    owed = 0;
+    gap_counted = -1;
+    refused_adoptions = 0;
     open_copy = 0;
     second_active = 0;
     events.delete();
@@ -541,6 +549,7 @@ class tb_model;
   endfunction
 
   function void start_frame(tb_fevent frame, bit provisional);
+    if (owed < 0) owed = 0;
     current = frame;
     current.prov = provisional;
     mode = FR_FRAME;
@@ -567,8 +576,37 @@ class tb_model;
         start_frame(frame, 1);
         return;
       end
+      gap_beat(hunt_pos);
       hunt_pos++;
     end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Make-up of adoption delay
+  // --------------------------------------------------------------------------
+
+  // Idle input cycles before the beat of the given cycle, down to the credit floor
+  function void idle_make_up(longint cycle);
+    longint idle;
+    if (in_cycle.size() == 0) return;
+    idle = cycle - in_cycle[$] - 1;
+    if (idle <= 0) return;
+    owed = (owed - idle < 1 - 64 / W) ? 1 - 64 / W : int'(owed - idle);
+  endfunction
+
+  // A beat that no delivered frame holds, counted once
+  function void gap_beat(int beat);
+    if (beat < delivered_end || beat <= gap_counted) return;
+    gap_counted = beat;
+    if (owed > 0) owed--;
+  endfunction
+
+  // Judged at the provisional frame's last beat, before that verdict adds to the count
+  function bit adoption_allowed(string what);
+    if (owed <= 0) return 1;
+    if (debug) $display("[%0t] ADOPTION of %s refused, %0d cycles owed", $time, what, owed);
+    refused_adoptions++;
+    return 0;
   endfunction
 
   // A provisional or adopted frame that fails its CRC was never locked
@@ -652,10 +690,21 @@ class tb_model;
     if (current.prov && !good) begin
       if (second_active && second_mode == FR_FRAME && second_frame.stop - 1 > beat) begin
         tb_fevent adopted = second_frame;
+        if (!adoption_allowed(adopted.describe()))
+          log.error($sformatf("refused adoption of %s in flight is not modelled",
+                              adopted.describe()));
+        if (second_frame.stop - 1 == beat + 1) owed++;
         adopted_miss(adopted, beat);
         adopt_frame(adopted);
       end else if (second_active && second_mode == FR_GAP && second_held != null) begin
-        adopt_held(second_held, beat);
+        // Refused, the framer hunts on from the held frame's boundary as if nothing were held
+        if (adoption_allowed(second_held.describe())) begin
+          owed += 2;
+          adopt_held(second_held, beat);
+        end else begin
+          mode = FR_HUNT;
+          hunt_pos = second_bound;
+        end
       end else begin
         go_hunt(beat, current.start + 1);
       end
@@ -697,6 +746,7 @@ class tb_model;
     int beat = in_beats.size();
     tb_fevent frame;
     if (cycle < 0) cycle = (in_cycle.size() > 0) ? in_cycle[$] : 0;
+    idle_make_up(cycle);
     beat_framed = in_frame();
     in_beats.push_back(data);
     in_source.push_back(source);
@@ -721,7 +771,12 @@ class tb_model;
           hunt_scan(beat);
         end
       end
-      FR_FRAME: if (beat == current.stop - 1) end_frame(beat);
+      FR_FRAME: begin
+        // The last beat of an adopted frame that passes carries its record
+        if (in_adopt && (beat < current.stop - 1 || !frame_crc_ok(current) || current.cut))
+          gap_beat(beat);
+        if (beat == current.stop - 1) end_frame(beat);
+      end
     endcase
   endfunction
 
@@ -810,6 +865,7 @@ class tb_model;
       push_beat('0, FILL_SOURCE, -1, cycle + 1 + fed);
       fed++;
     end
+    if (owed > 0) owed = 0;
     return fed;
   endfunction
 

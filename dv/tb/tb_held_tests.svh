@@ -23,6 +23,7 @@ class tb_held_tests extends tb_test_base;
       "held_window": held_window();
       "held_bank_rule": held_bank_rule();
       "held_makeup": held_makeup('{0, 1, 2});
+      "adopted_window_write": adopted_window_write();
       default: log.error($sformatf("test %s is not a held frame test", name));
     endcase
   endtask
@@ -850,5 +851,71 @@ class tb_held_tests extends tb_test_base;
                           env.model.refused_adoptions, gaps.size()));
     check_counter(CNT_ADOPTED, 2 * gaps.size(), what);
     check_counter(CNT_LOCK_LOSS, 2 * gaps.size(), what);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 9 SEQ_WINDOW written while an adopted frame runs
+  // --------------------------------------------------------------------------
+
+  // Four times, from LOCKED at a frame s, a false frame P (s + 2) starts at the boundary and
+  // claims to end at payload beat 4 of a real frame R (s + 19) behind it, so R is adopted in
+  // flight with MISS 15. SEQ_WINDOW is written with 0 to 3 during R's body and with 40 again
+  // after the frames behind R.
+  task automatic adopted_window_write();
+    int false_count[$];
+    tb_frame lead[$];
+    tb_frame reference[$];
+    tb_frame adopted_frames[$];
+    tb_frame trail[$];
+    string what = "SEQ_WINDOW written during an adopted frame";
+    bare_setup();
+    add_orphans(3, 2, lead);
+    env.stream.add_idle(30);
+
+    for (int value = 0; value < 4; value++) begin
+      tb_frame adopted;
+      bit [31:0] status;
+      bit [7:0] s;
+      longint begun;
+      string step = $sformatf("%s, SEQ_WINDOW %0d", what, value);
+      add_orphans(1, 2, reference);
+      s = reference[$].seq;
+      env.gen.next_seq = s + 19;
+      adopted = orphan_frame(0, 32);
+      adopted_frames.push_back(adopted);
+      false_count.push_back(add_wrapped(s + 2, adopted, 2 * FIELD_BEATS + 4));
+      add_orphans(2, 2, trail);
+      env.stream.add_idle(30);
+      env.send();
+
+      // Write during the body, after the false frame's verdict
+      begun = env.cycle;
+      while (!env.driver.first_cycle.exists(adopted.id) && env.cycle - begun < 10000)
+        @(negedge env.vif.clk);
+      while (env.driver.cycle < env.driver.first_cycle[adopted.id] + 2 * FIELD_BEATS + 20)
+        @(negedge env.vif.clk);
+      env.apb.write(REG_SEQ_WINDOW, value);
+      env.model.seq_window = value;
+      if (env.driver.cycle >= env.driver.first_cycle[adopted.id] + adopted.beats.size() -
+          FIELD_BEATS)
+        log.error($sformatf("%s: the write ended at R's CRC", step));
+      env.drain(100);
+      env.apb.read(REG_STATUS, status);
+      if (!status[0]) log.error({step, ": STATUS.LOCKED clear after the adopted frame"});
+      env.apb.write(REG_SEQ_WINDOW, 40);
+      env.model.seq_window = 40;
+    end
+    finish_traffic();
+
+    for (int value = 0; value < 4; value++) begin
+      string step = $sformatf("%s, SEQ_WINDOW %0d", what, value);
+      expect_delivered(reference[value], 0, 0, step);
+      expect_adopted(adopted_frames[value], 15, 0, step);
+      for (int f = 2 * value; f < 2 * value + 2; f++) expect_delivered(trail[f], 0, 0, step);
+    end
+
+    expect_false_frames(false_count, what);
+    check_counter(CNT_ADOPTED, 4, what);
+    check_counter(CNT_LOCK_LOSS, 4, what);
   endtask
 endclass

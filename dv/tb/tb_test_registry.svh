@@ -74,7 +74,8 @@ class tb_test_registry;
       end
 
       "held_adopt", "held_adopt_same", "held_forged", "held_dropped", "held_bank_write",
-      "held_fail_hunt", "held_window", "held_bank_rule", "held_makeup": begin
+      "held_fail_hunt", "held_window", "held_bank_rule", "held_makeup",
+      "adopted_window_write": begin
         tb_held_tests group = new(env);
         return group;
       end

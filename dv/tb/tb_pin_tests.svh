@@ -673,6 +673,8 @@ class tb_pin_tests extends tb_test_base;
     env.board.final_check(2, env.flush_sources);
     env.check_registers();
     expect_captures(2 * rounds, what);
+    if (env.model.counter[CNT_ADOPTED] != 0)
+      log.error($sformatf("%s: %0d frames adopted", what, env.model.counter[CNT_ADOPTED]));
   endtask
 
   // --------------------------------------------------------------------------

@@ -890,6 +890,31 @@ The table lists the tests.
        MISS 2 and CAP 2. Later frames have MISS 0 without PROV. ADOPTED,
        LOCK_LOSS and ABANDONED read 2, and lock returns within two frame
        lengths.
+   * - ``held_makeup``
+     - A bank with no node, P = W, L = 1 and a frame packet limit of 64,
+       SEQ_WINDOW 40. Three times, from LOCKED at frames s and s + 1 and 30
+       idle cycles: the sync word and header of a false frame P (s + 3), two
+       zero beats and a frame R (s + 4, two packets) that ends on P's
+       claimed last beat, then directly the same with Q1 (s + 6) and S1
+       (s + 7), a gap, the same with Q2 (s + 9) and S2 (s + 10), and frames
+       s + 11 to s + 14. The gap is two zero beats the first time, an idle
+       cycle and a zero beat the second time and two idle cycles the third
+       time.
+     - R is adopted with MISS 2. S1 has no record, because nothing of R's
+       two owed cycles is made up at Q1's verdict. S2 is adopted with MISS
+       5, and frames s + 11 to s + 14 are sent without PROV and with MISS 0.
+       The model refuses exactly three adoptions, and ADOPTED and LOCK_LOSS
+       read 6.
+   * - ``adopted_window_write``
+     - The bank of ``held_makeup``. Four times, from LOCKED at a frame s: the
+       sync word and header of a false frame P (s + 2) at the boundary, two
+       zero beats and a frame R (s + 19, 32 packets) in whose fifth payload
+       beat P's claimed length ends, then frames s + 20 and s + 21.
+       SEQ_WINDOW is written with 0, 1, 2 and 3 in turn during R's payload,
+       after P's verdict, and with 40 again after s + 21.
+     - No assertion fails. R is adopted in flight with MISS 15, STATUS.LOCKED
+       is set after it, frames s + 20 and s + 21 are sent without PROV and
+       with MISS 0, and ADOPTED and LOCK_LOSS read 4.
 
 Lock returns at the end of the header of the first frame after the error
 that receives a record, or at its verdict when that frame is adopted, which
@@ -917,6 +942,17 @@ The records are the same whether the rule is applied at the boundary or not.
 ``held_bank_rule`` therefore checks that the refused candidate is taken
 again without delay, and that the held frame is dropped, but it cannot tell
 whether the design applies the rule there.
+
+The reference model gates adoptions at a provisional verdict with the count
+of owed cycles of section 6.4 of the Interface Specification. Every beat
+that the hunt passes over, and every beat of an adopted frame but the last
+one of a frame that passes, lowers the count once, and the model takes the
+idle cycles from the cycle numbers of the pin beats. Beats that the
+in-system source sends carry the cycle of the last pin beat, so idle cycles
+between them are not counted. A refused held frame makes the model hunt on
+from that frame's boundary. A frame in flight that the gate would refuse is
+not modelled, and the model reports it as an error, so a test that reaches
+it fails.
 
 2.5 Pins Given Up
 -----------------
@@ -1061,6 +1097,18 @@ of 5 and 115 packets in ``pin_cut_stray``, ``pin_cut_after_last`` and
        STATUS reads DONE and PIN_CUT after the first run, and START clears
        PIN_CUT. The write while BUSY gets PSLVERR and leaves the value, which
        can be written after the run.
+   * - ``pin_cut_record_frames``
+     - One node with one chain in stream mode, P = W, L = 4, PIN_TIMEOUT
+       64. In 22 rounds (20 on the 32-bit bus) a one-frame pattern is sent
+       on the pins, then the first 1 to 7 beats of the next frame (its sync
+       word alone on the 32-bit bus), and a run of that frame from memory
+       gives the pins up. After the last round one frame of COUNT 0 follows.
+     - Every round ends with DONE and PIN_CUT and STATUS.REC_OVF clear, and
+       at most one record, the run frame's, waits after it. After the
+       empty frame only its own record waits. Exactly one record frame is
+       sent in each round, because each give-up finds the lead frame's
+       record waiting and no egress frame in progress. The 22 (20) CUT
+       records have CRCE clear, and 44 (40) patterns are captured.
 
 The reference model hunts from the beat after a cut provisional frame and
 keeps the reference frame, as after a false sync, and the frame's egress
@@ -1073,6 +1121,20 @@ by fill beats fails its check whatever its bits, so a fill of a sync word
 begun in LOCKED costs lock once (LOCK_LOSS), and on the 32-bit bus the whole
 sync word with a fill header also counts in HDR_REJECT. A CUT record without
 a frame counts in no global counter and raises no interrupt.
+
+A CUT record with CRCE clear makes the egress owe a record frame
+(Interface Specification, section 10.3). The scoreboard takes a frame with
+RF set in its status header as a record frame of three fields, checks its
+sync word, its header (RF, RV and the record, PROV and SEQ zero) and its
+CRC, and puts its record into the record order between the frames around
+it. A record frame is accepted only while the model has made more CUT
+records with CRCE clear than record frames were sent. A mirrored header can
+take over an owed record frame, so the scoreboard does not require one
+record frame for each such record, and only ``pin_cut_record_frames``
+counts them. ``pin_cut_record_frames`` does not poll ACTIVE and has no
+broken pattern, so of the checks listed above it makes the one on the run's
+end and the one on the state that the model's framer held, a sync word or
+header.
 
 2.6 Scan Compression
 --------------------

@@ -437,22 +437,23 @@ check, or a weakness found by a probe or by reasoning.
     holding the frame that the second tracker passes, and `held_forged`
     relocks within 1.60 (large) and 1.65 (small) frame lengths (`make
     test`).
-31. The framer adopts a frame at a failed provisional verdict only while its
-    delay line has made up the delay of earlier adoptions (design document,
-    section 3.1). The line takes out two adjacent gaps in one cycle, so
-    after an adoption it can need more idle cycles or hunting beats than
-    section 6.4 of the interface specification suggests, and the frame is
-    then counted as missing. The framer unit testbench decides those
-    adoptions from a cycle model of the line that follows the RTL's drain
-    rule, the top-level reference model adopts every held frame, and no
-    top-level test repeats adoptions back to back (`framer_stress_small` and
-    `framer_stress_large` do, in the unit testbench).
+31. The framer adopts a frame at a failed provisional verdict only when its
+    count of owed cycles is zero or below (interface specification, section
+    6.4). The design as it stands makes up only one owed cycle with two
+    adjacent hunted beats, so `held_makeup` fails on both builds and is
+    listed in `dv/known_failures.list`. The top-level reference model gates
+    held adoptions with the specification's count. It does not model a
+    frame in flight that the gate refuses and reports that case as an error,
+    and no top-level test reaches it. The model takes idle cycles from the
+    cycle numbers of pin beats, so idle cycles between beats of the in-system
+    source do not count there.
 32. The held-frame tests check one moment inside a hold and one after the
     verdict for the bank in use (`held_bank_write`), and `held_window` spans
     four frames rather than a missing count that would wrap past 256. The
-    assertion `a_adopted_miss_in_window` in the framer would fire falsely if
-    software lowered SEQ_WINDOW while an adopted frame runs, which no test
-    does.
+    assertion `a_adopted_miss_in_window` in the framer fires when SEQ_WINDOW
+    is lowered below an adopted frame's missing count while that frame runs,
+    so `adopted_window_write` fails on both builds and is listed in
+    `dv/known_failures.list`.
 33. In simulation a reset synchronizer whose last flop starts released,
     behind a reset input held low from time 0 with no falling edge, resets
     its domain only at the first clock edge. The testbenches drive a falling
@@ -634,3 +635,13 @@ check, or a weakness found by a probe or by reasoning.
     repair margin of 0.3 ns in `syn/pnr/small.mk` that release 1.0 needed
     for -0.031 ns. This is its first attempt on the design with the
     transparent test. A second attempt with a margin of 0.4 ns was started and had not ended when this work landed, so no second figure exists.
+63. The egress sends no record frame for a CUT record with CRCE clear
+    (interface specification, section 10.3), so every give-up of the pins at
+    a partial sync word or header leaves one more record waiting, until the
+    record queue sets REC_OVF and drops records. `pin_cut_record_frames`
+    fails on both builds and is listed in `dv/known_failures.list`. The
+    top-level scoreboard accepts a record frame only while the model has
+    made more CUT records with CRCE clear than record frames were sent, so
+    it bounds the owed count from above. A mirrored header can take over an
+    owed record frame, and only `pin_cut_record_frames` counts the record
+    frames themselves.

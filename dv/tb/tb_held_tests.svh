@@ -864,7 +864,7 @@ class tb_held_tests extends tb_test_base;
   task automatic adopted_window_write();
     int false_count[$];
     tb_frame lead[$];
-    tb_frame reference[$];
+    tb_frame reference_frames[$];
     tb_frame adopted_frames[$];
     tb_frame trail[$];
     string what = "SEQ_WINDOW written during an adopted frame";
@@ -878,8 +878,8 @@ class tb_held_tests extends tb_test_base;
       bit [7:0] s;
       longint begun;
       string step = $sformatf("%s, SEQ_WINDOW %0d", what, value);
-      add_orphans(1, 2, reference);
-      s = reference[$].seq;
+      add_orphans(1, 2, reference_frames);
+      s = reference_frames[$].seq;
       env.gen.next_seq = s + 19;
       adopted = orphan_frame(0, 32);
       adopted_frames.push_back(adopted);
@@ -909,7 +909,7 @@ class tb_held_tests extends tb_test_base;
 
     for (int value = 0; value < 4; value++) begin
       string step = $sformatf("%s, SEQ_WINDOW %0d", what, value);
-      expect_delivered(reference[value], 0, 0, step);
+      expect_delivered(reference_frames[value], 0, 0, step);
       expect_adopted(adopted_frames[value], 15, 0, step);
       for (int f = 2 * value; f < 2 * value + 2; f++) expect_delivered(trail[f], 0, 0, step);
     end

@@ -114,6 +114,7 @@ module tb_psn;
   task automatic finish_test(string reason = "");
     done = 1;
     if (reason != "") env.log.error(reason);
+    $display("RECORD FRAMES: %0d", env.board.record_frames);
     $display(
         "SUMMARY: %0d cycles, %0d egress frames, %0d records, %0d captures, %0d shifts of node 0",
         env.cycle, env.board.frames_checked, env.board.matched.size(), env.model.captures_done,

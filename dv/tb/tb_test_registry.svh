@@ -84,7 +84,8 @@ class tb_test_registry;
       end
 
       "held_adopt", "held_adopt_same", "held_forged", "held_dropped", "held_bank_write",
-      "held_fail_hunt", "held_window", "held_bank_rule": begin
+      "held_fail_hunt", "held_window", "held_bank_rule", "held_makeup",
+      "adopted_window_write": begin
         tb_held_tests group = new(env);
         return group;
       end
@@ -92,7 +93,7 @@ class tb_test_registry;
       "pin_model", "pin_cut_locked", "pin_cut_prov", "pin_cut_sync", "pin_cut_header",
       "pin_cut_stray", "pin_cut_adopt", "pin_cut_noise", "pin_cut_max", "pin_cut_short",
       "pin_cut_after_last", "pin_cut_abort", "pin_limit_beat",
-      "pin_timeout_regs": begin
+      "pin_timeout_regs", "pin_cut_record_frames": begin
         tb_pin_tests group = new(env);
         return group;
       end

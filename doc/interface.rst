@@ -663,6 +663,15 @@ frame's payload and CRC. A frame whose sync word begins inside the failed
 frame therefore cannot be delivered. When the framer accepts such a frame,
 from HUNT or in LOCKED after a held frame, it adopts it instead.
 
+Every frame that the framer adopts after a provisional frame fails, and
+before it next accepts a frame that is delivered, has its sync word inside
+the failed frame. The mirrored frame of the failed provisional frame has no
+record of its own, and its status header stands for the first ADOPT record
+made in that time. A second ADOPT record is made when a held frame is adopted
+at the verdict and the frame after it, accepted in LOCKED or from HUNT, is
+adopted and passes too. That record has no status header and owes a record
+frame (section 10.3).
+
 6.5 Verdicts and missing frames
 -------------------------------
 
@@ -733,13 +742,11 @@ LOCKED boundary such a header drops lock as any failing candidate does
 
 A CUT record with CRCE clear belongs to no frame. It takes its place in the
 record order after every frame whose last beat arrived before the pulse, and
-it becomes final once the record before it is final (section 10.3). Because
-no mirrored frame has a status header for it, the egress owes a record frame
-for it (section 10.3). It is
-counted in none of the global counters and raises no interrupt. The record
-of a cut frame has CRCE set and is counted and raises CRC_ERR like any
-record with CRCE. Every CUT
-record is a transport error. At its place in the record order it makes the
+it becomes final once the record before it is final (section 10.3). It owes
+a record frame (section 10.3). It is counted in none of the global counters
+and raises no interrupt. The record of a cut frame has CRCE set and is
+counted and raises CRC_ERR like any record with CRCE. Every CUT record is a
+transport error. At its place in the record order it makes the
 open pattern unclean, so the pattern is not captured, and it makes unload
 invalid in every node (section 7.2). Compare results of a cut frame are
 discarded with its failed verdict (section 9.1).
@@ -1141,7 +1148,18 @@ is dropped and STATUS.REC_OVF is set. A record that becomes final in the cycle
 a status header takes the oldest one is always kept. The last record sent is also
 kept in LAST_RECORD.
 
-A CUT record with CRCE clear has no mirrored frame of its own (section 6.7).
+Every status header takes one record, so the record queue keeps its depth
+only while every record has a status header that stands for it. A mirrored
+frame's header stands for its own record. The header of a failed
+provisional frame that is not cut has no record of its own and can stand for
+one ADOPT record (section 6.4). The other records have no status header and
+owe a record frame. These are:
+
+* every CUT record with CRCE clear (section 6.7),
+* every ADOPT record other than the first one made after a provisional
+  frame fails its CRC and before the framer next accepts a frame that is
+  delivered.
+
 The egress owes one record frame for every such record that enters the
 record queue, and none for one that is dropped. While a record frame is
 owed, the egress starts one in the first cycle in which no egress frame is
@@ -1156,8 +1174,8 @@ record. When the status header of a mirrored frame takes a record while as
 many record frames are owed as records wait, one record frame fewer is
 owed.
 
-Let t be the cycle in which a CUT record with CRCE clear enters the record
-queue. The first beat of the record frame that it makes owed leaves
+Let t be the cycle in which a record that owes a record frame enters the
+record queue. The first beat of the record frame that it makes owed leaves
 ``pkt_out`` in cycle t + 3, or in the cycle after the last beat of the
 egress frame then being sent when that frame is still on ``pkt_out`` in
 cycle t + 2. Every record frame owed before it adds 96 / W cycles. The status

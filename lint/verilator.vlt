@@ -91,4 +91,4 @@ lint_off -rule UNUSEDSIGNAL -file "*/sw_src_out.sv" -match "*'stage_full'"
 lint_off -rule UNUSEDSIGNAL -file "*/sw_axi_rd.sv" -match "*'axi_rsp'[38:35]"
 
 // The false sync flag of a record feeds only the record order check.
-lint_off -rule UNUSEDSIGNAL -file "*/sw_seq_issue.sv" -match "*'rec_done'[19]"
+lint_off -rule UNUSEDSIGNAL -file "*/sw_seq_issue.sv" -match "*'rec_done'[20]"

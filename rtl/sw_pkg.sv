@@ -144,7 +144,10 @@ package sw_pkg;
     logic [SW_SEQ_W-1:0]  seq;
   } sw_status_t;
 
+  // unmatched marks a record that no mirrored frame's status header stands
+  // for, so the egress owes it a record frame.
   typedef struct packed {
+    logic                 unmatched;
     logic [SW_SEQ_W-1:0]  seq;
     logic                 cut;
     logic                 crc_error;

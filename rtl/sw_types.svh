@@ -101,6 +101,7 @@ typedef struct packed {
   logic                          cut;
   logic [sw_pkg::SW_SEQ_W-1:0]   miss;
   logic                          miss_unknown;
+  logic                          unmatched;
 } fdesc_t;
 
 typedef struct packed {

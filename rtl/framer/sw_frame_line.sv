@@ -157,11 +157,12 @@ module sw_frame_line #(
         out_d.vrd_valid  = 1'b1;
         out_d.vrd_crc_ok = 1'b1;
       end else if (sel.cut) begin
-        out_d.desc_valid = 1'b1;
-        out_d.desc.cut   = 1'b1;
-        out_d.desc.seq   = sel.data[SW_SEQ_W-1:0];
-        out_d.vrd_valid  = 1'b1;
-        out_d.vrd_crc_ok = 1'b1;
+        out_d.desc_valid     = 1'b1;
+        out_d.desc.cut       = 1'b1;
+        out_d.desc.unmatched = 1'b1;
+        out_d.desc.seq       = sel.data[SW_SEQ_W-1:0];
+        out_d.vrd_valid      = 1'b1;
+        out_d.vrd_crc_ok     = 1'b1;
       end
     end
   end

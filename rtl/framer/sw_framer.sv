@@ -491,6 +491,27 @@ module sw_framer #(
   assign record_waived = held_adopt ? waived : adopt_waived_q;
   assign adopt_record  = adopt_done || held_adopt;
 
+  // Header of a failed provisional frame, free to stand for the first ADOPT
+  // record after its verdict. A held adoption takes it at the verdict, and the
+  // framer is LOCKED in the next cycle, which ends the header's turn. Only the
+  // lock state and the verdict set the flag, so no header check reaches it.
+  logic header_free_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_free_q <= 1'b0;
+    end else begin
+      unique case (fstate_q)
+        F_PROV:   header_free_q <= s3_valid && p_frame_end && !p_crc_ok && !cut_frame_q;
+        F_LOCKED: header_free_q <= 1'b0;
+        F_ADOPT: begin
+          if (s3_valid && p_frame_end && p_crc_ok && !cut_frame_q) header_free_q <= 1'b0;
+        end
+        default:  ;
+      endcase
+    end
+  end
+
   always_comb begin
     record_desc = held_adopt ? trk_record[shadow] : trk_record[prim_q];
     record_gap  = held_adopt ? trk_record_gap[shadow] : trk_record_gap[prim_q];
@@ -499,6 +520,7 @@ module sw_framer #(
       record_desc.miss_unknown = 1'b1;
       record_gap               = 1'b1;
     end
+    record_desc.unmatched = (fstate_q == F_ADOPT) && !header_free_q;
   end
 
   // Open pattern as the sequencer will see it
@@ -823,6 +845,49 @@ module sw_framer #(
     adopt_record && !record_desc.miss_unknown |->
     (record_desc.miss == '0) ||
     (record_desc.miss < chk_accept_window_q[held_adopt ? shadow : prim_q]));
+  // Status headers for ADOPT records, counted from the last provisional
+  // verdict until the next delivered frame is accepted
+  logic       chk_header_free_q;
+  logic       chk_held_q;
+  logic [1:0] chk_adopts_q;
+  logic       chk_prov_end;
+  logic       chk_prov_fail;
+
+  assign chk_prov_end  = s3_valid && (fstate_q == F_PROV) && p_frame_end;
+  assign chk_prov_fail = chk_prov_end && !p_crc_ok && !cut_frame_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_header_free_q <= 1'b0;
+      chk_held_q        <= 1'b0;
+      chk_adopts_q      <= '0;
+    end else if (chk_prov_end) begin
+      chk_header_free_q <= chk_prov_fail && !held_adopt;
+      chk_held_q        <= held_adopt;
+      chk_adopts_q      <= 2'(held_adopt);
+    end else if (deliver_accept) begin
+      chk_header_free_q <= 1'b0;
+      chk_held_q        <= 1'b0;
+      chk_adopts_q      <= '0;
+    end else if (adopt_record) begin
+      chk_header_free_q <= 1'b0;
+      if (chk_adopts_q != 2'd3) chk_adopts_q <= chk_adopts_q + 2'd1;
+    end
+  end
+
+  a_record_unmatched_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    adopt_record |-> record_desc.unmatched == !(held_adopt || chk_header_free_q));
+  a_unmatched_after_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    adopt_record && record_desc.unmatched |-> chk_held_q && chk_adopts_q == 2'd1);
+  a_adoptions_per_failure :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_adopts_q <= 2'd2);
+  a_header_free_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    header_free_q && fstate_q == F_LOCKED |-> $past(
+      fstate_q
+  ) == F_PROV);
   a_second_tracker_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
     s3_valid && s_accept && ref_valid_q && !waived |->

@@ -400,6 +400,7 @@ module sw_seq_ingest #(
     end_rec.crc_error = !end_crc_ok;
     end_rec.overrun   = end_overrun;
     end_rec.adopt     = d_adopt;
+    end_rec.unmatched = (d_adopt || d_cut) && d.desc.unmatched;
     end_rec.miss      = (end_miss_unknown || (end_miss > 8'd15)) ? 4'd15 : end_miss[3:0];
     end_rec.cap       = end_cap;
   end

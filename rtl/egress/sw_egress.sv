@@ -239,7 +239,10 @@ module sw_egress #(
   // Record queue
   // --------------------------------------------------------------------------
 
+  // The mark of a record that owes a frame is read at the push only
+  /* verilator lint_off UNUSEDSIGNAL */
   sw_record_t                 oldest_record;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [RECORDS_W-1:0] record_count;
   logic                       record_full;
   logic                       record_empty;
@@ -285,8 +288,7 @@ module sw_egress #(
   logic [RECORDS_W-1:0] owed_sum;
   logic [RECORDS_W-1:0] record_count_next;
 
-  // A CUT record without CRCE has no mirrored frame whose header would take it
-  assign owe               = record_push && rec.cut && !rec.crc_error;
+  assign owe               = record_push && rec.unmatched;
   assign owed_sum          = owed + RECORDS_W'(owe) - RECORDS_W'(record_start);
   assign record_count_next = record_count + RECORDS_W'(record_push) - RECORDS_W'(record_pop);
 
@@ -526,6 +528,13 @@ module sw_egress #(
   a_records_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
       record_count <= RECORDS_W'(CFG.record_depth));
+  // Only a CUT record without CRCE and an ADOPT record can lack a header
+  a_unmatched_kinds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && rec.unmatched |-> rec.adopt != (rec.cut && !rec.crc_error));
+  a_cut_alone_unmatched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && rec.cut && !rec.crc_error |-> rec.unmatched);
   a_owed_within_queue :
   assert property (@(posedge clk) disable iff (!rst_n) owed <= record_count);
   a_owed_bound :

@@ -204,6 +204,23 @@ in the cycle of the adoption and reads the waiver then. The waiver cannot
 end between a tracker's accept and the adoption, because the framer is not
 LOCKED in between.
 
+The framer marks every record that no status header stands for with
+``unmatched`` in the descriptor, which the sequencer copies into
+``sw_record_t``. A CUT record without a frame always carries the mark. For
+ADOPT records the framer keeps ``header_free_q``, which is set when a
+provisional frame fails its CRC without a cut and cleared in every cycle in
+LOCKED, in every cycle in PROV other than a failing verdict, and when an
+adopted frame passes. An ADOPT record made in the adoption state is unmarked
+while the flag is set, and a held frame's record, which is made at the
+verdict itself, is never marked. The framer is LOCKED for at least one cycle
+after a held adoption, so the frame adopted after it finds the flag clear and
+is marked. The flag reads the lock state and the verdict alone, and the mark
+is formed from registers, so neither lies on a path from the header check or
+the input ports. ``a_record_unmatched_rule`` compares the mark with a count
+kept from the last provisional verdict to the next delivered accept, and
+``a_unmatched_after_held`` checks that only the second ADOPT record after a
+held adoption is marked.
+
 The HUNT check of each tracker and the missing count of its accepted
 descriptor and adopted record read one count, SEQ - REF_SEQ - 1 modulo 256,
 which ``sw_frame_candidate`` forms from stage 2, so no subtraction lies on
@@ -715,8 +732,8 @@ cycle after a payload beat leaves the output queue it pulses
 A record frame is sent as an empty mirrored frame would be, with SEQ, PROV
 and bank zero and ``record_frame`` (RF) set in ``sw_status_t``. It is not
 counted in the per-bank frame counts behind ``in_use``. The counter
-``owed`` holds the record frames owed. It counts up when a record with CUT
-set and CRCE clear is pushed into the record queue and down when a record
+``owed`` holds the record frames owed. It counts up when a record with
+``unmatched`` set is pushed into the record queue and down when a record
 frame starts. Its next value is limited to the queue's next count, which
 lowers it only when a mirrored frame's header takes a record while every
 waiting record is owed a frame. In each cycle in which a frame may start (no
@@ -769,15 +786,19 @@ framer makes them (interface specification, sections 6.4 and 6.7).
      - The failed provisional frame's, and a record frame
      - One surplus header
    * - Held frame adopted at the verdict, then a frame whose sync word began
-       inside the failed frame, adopted in LOCKED
-     - Two ADOPT records
-     - The failed frame's
-     - One record short of a header
+       inside the failed frame, adopted in LOCKED or from HUNT
+     - Two ADOPT records, the second one unmatched
+     - The failed frame's, and a record frame
+     - Balanced
 
-The last row is not balanced. Each such case leaves one more record waiting
-until a surplus header takes it, because record frames are owed only for
-CUT records with CRCE clear. The row follows from the framer's adoption rule
-in ``sw_framer`` and has not been reproduced in a run.
+No other ADOPT record can follow a failed provisional frame before the next
+delivered frame. An adopted frame other than the held one ends after the
+failed frame, and the next frame begins after it, so it is delivered.
+``a_adoptions_per_failure`` checks this in simulation, and no proof covers
+it. The framer unit runs check the balance with a model of the record queue
+(``long_false_frame_two_inside``, ``long_false_frame_three_inside`` and
+``held_frame_one_beat_early``), and the egress unit runs send a record frame
+for each unmatched ADOPT record among frame records.
 
 4 Latencies and Depths
 ======================

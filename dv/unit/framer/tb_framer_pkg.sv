@@ -351,6 +351,7 @@ package tb_framer_pkg;
     bit [7:0] miss;
     bit       miss_unknown;
     bit       cut;
+    bit       unmatched;
   } frecord_t;
 
   function automatic string event_text(fevent_t e);
@@ -374,43 +375,59 @@ package tb_framer_pkg;
 
   function automatic string record_text(frecord_t r);
     return $sformatf(
-        "{seq %0d crc_ok %0b adopt %0b miss %0d unknown %0b cut %0b}",
+        "{seq %0d crc_ok %0b adopt %0b miss %0d unknown %0b cut %0b unmatched %0b}",
         r.seq,
         r.crc_ok,
         r.adopt,
         r.miss,
         r.miss_unknown,
-        r.cut
+        r.cut,
+        r.unmatched
     );
   endfunction
 
-  // Records as the sequencer derives them from the stream
+  // Records as the sequencer derives them from the stream, and the egress
+  // record queue that they meet. Each status header takes one waiting record,
+  // and each unmatched record is carried by a record frame of its own.
   class record_maker;
     frecord_t records[$];
     fdesc_t open_desc;
+    int waiting;
+    int waiting_max;
+
+    function void push(frecord_t r);
+      records.push_back(r);
+      if (!r.unmatched) begin
+        waiting++;
+        if (waiting > waiting_max) waiting_max = waiting;
+      end
+    endfunction
 
     function void take(fevent_t e);
       frecord_t r;
       case (e.kind)
-        EV_BEAT: if (e.sof) open_desc = e.desc;
+        EV_BEAT: if (e.sof) begin
+          open_desc = e.desc;
+          if (waiting > 0) waiting--;
+        end
         EV_VERDICT: begin
           // A cut provisional frame is a false sync with a record of its own,
           // whose missing count is zero
           if (open_desc.prov && !e.crc_ok && e.cut) begin
-            r = '{open_desc.seq, 1'b0, 1'b0, 8'd0, 1'b0, 1'b1};
-            records.push_back(r);
+            r = '{open_desc.seq, 1'b0, 1'b0, 8'd0, 1'b0, 1'b1, 1'b0};
+            push(r);
           end else if (!open_desc.prov || e.crc_ok) begin
-            r = '{open_desc.seq, e.crc_ok, 1'b0, open_desc.miss, open_desc.miss_unknown, e.cut};
-            records.push_back(r);
+            r = '{open_desc.seq, e.crc_ok, 1'b0, open_desc.miss, open_desc.miss_unknown, e.cut, 1'b0};
+            push(r);
           end
         end
         EV_CUT: begin
-          r = '{e.desc.seq, 1'b1, 1'b0, 8'd0, 1'b0, 1'b1};
-          records.push_back(r);
+          r = '{e.desc.seq, 1'b1, 1'b0, 8'd0, 1'b0, 1'b1, e.desc.unmatched};
+          push(r);
         end
         default: begin
-          r = '{e.desc.seq, 1'b1, 1'b1, e.desc.miss, e.desc.miss_unknown, 1'b0};
-          records.push_back(r);
+          r = '{e.desc.seq, 1'b1, 1'b1, e.desc.miss, e.desc.miss_unknown, 1'b0, e.desc.unmatched};
+          push(r);
         end
       endcase
     endfunction
@@ -498,6 +515,11 @@ package tb_framer_pkg;
     bit             hunting;
     longint         hunt_start;
 
+    // The status header of a failed provisional frame stands for the first
+    // ADOPT record made before the next delivered frame is accepted. Every
+    // other ADOPT record, and every CUT record without a frame, is unmatched.
+    bit             header_free;
+
     // Pin cut. The first pass runs on the pin beats alone and tells what the
     // framer holds at the pulse, which gives the fill beats of the second.
     typedef enum int {
@@ -583,9 +605,10 @@ package tb_framer_pkg;
     function void emit_cut(bit [7:0] seq);
       fevent_t ev;
       fdesc_t  d;
-      d     = '0;
-      d.seq = seq;
-      d.cut = 1;
+      d           = '0;
+      d.seq       = seq;
+      d.cut       = 1;
+      d.unmatched = 1;
       ev = '{
           kind: EV_CUT,
           data: '0,
@@ -725,6 +748,8 @@ package tb_framer_pkg;
       d.adopt        = 1;
       d.miss         = (ref_valid && !waived) ? d.seq - ref_seq - 8'd1 : 8'd0;
       d.miss_unknown = !ref_valid || waived;
+      d.unmatched    = !header_free;
+      header_free    = 0;
       ev = '{
           kind: EV_ADOPT,
           data: '0,
@@ -870,6 +895,7 @@ package tb_framer_pkg;
       header_rejects = 0;
       last_clear     = -1;
       last_cut       = 0;
+      header_free    = 0;
       stop           = STOP_SEARCH;
 
       forever begin
@@ -910,6 +936,7 @@ package tb_framer_pkg;
             end
 
             pattern_take(d);
+            header_free = 0;
             len = frame_length(found);
             e = found + len - 1;
 
@@ -962,6 +989,7 @@ package tb_framer_pkg;
               stop_at(STOP_FRAME, e, d.seq);
               return;
             end
+            header_free = !crc_ok && !last_cut;
             // A cut provisional frame fails as a false sync. The second
             // tracker is dropped at the cut and the framer hunts on from the
             // beat after the cut frame, with the reference frame unchanged.
@@ -1030,6 +1058,7 @@ package tb_framer_pkg;
                 continue;
               end
               pattern_take(d);
+              header_free = 0;
               if (!deliver(boundary, d, crc_ok)) begin
                 stop_at(STOP_FRAME, boundary + frame_length(boundary) - 1, d.seq);
                 return;
@@ -1306,6 +1335,22 @@ package tb_framer_pkg;
               adopt,
               miss
               ));
+    endfunction
+
+    function void expect_unmatched(bit [7:0] seq, bit unmatched);
+      int i;
+      i = record_index(seq);
+      if (i >= 0 && got.records[i].unmatched != unmatched)
+        error($sformatf("record of SEQ %0d is %s, expected unmatched=%0b", seq,
+                        record_text(got.records[i]), unmatched));
+    endfunction
+
+    // With every record matched by a status header or a record frame, only
+    // the record of the last delivered frame still waits at the end
+    function void expect_balanced();
+      if (got.waiting > 1)
+        error($sformatf("%0d records wait for a status header at the end, at most %0d during the run",
+                        got.waiting, got.waiting_max));
     endfunction
 
     function void expect_no_record(bit [7:0] seq);

@@ -477,7 +477,67 @@ package tb_framer_tests_pkg;
       foreach (sb.got.records[i]) adopted += sb.got.records[i].adopt;
       if (adopted != ((kind == HELD_EARLY) ? 2 : (kind == HELD_SAME) ? 1 : 0))
         sb.error($sformatf("%0d adopted records", adopted));
+      if (kind == HELD_EARLY) begin
+        sb.expect_unmatched(9, 0);
+        sb.expect_unmatched(10, 1);
+      end
       if (sb.lock_losses != 1) sb.error("lock loss count");
+      sb.expect_balanced();
+      sb.expect_each_once(0, 8'(frames[$].seq));
+    endfunction
+  endclass
+
+  // A long false frame in the payload of frame 8 holds whole real frames from
+  // 9 on and ends on the first beat of the frame after them. The second
+  // tracker passes the real frames and holds the last one, which is adopted
+  // at the verdict and takes the failed frame's status header. The frame
+  // after it began inside the failed frame and is adopted in LOCKED. Its
+  // record has no header and is unmatched.
+  class sc_long_false_frame extends scenario;
+    int inner;
+
+    function new(string test_name, int unsigned seed, int inner_frames);
+      super.new(test_name, seed);
+      inner = inner_frames;
+    endfunction
+
+    virtual function void build();
+      frame hit;
+      int   inner_length;
+      add_run(0, 8, 10);
+      hit          = make(8, 1'b1, 1'b1, 1'b0, 10);
+      inner_length = 3 * WORD_BEATS + cfg.payload_beats(0, 2);
+      plant_ending(hit, hit.length() + inner * inner_length, 8'd9, 1'b1, 1'b0);
+      s.add_frame(hit, r);
+      frames.push_back(hit);
+      add_run(9, inner + 6, 2);
+      s.burst(r, hit.start, WORD_BEATS);
+    endfunction
+
+    virtual function void check(scoreboard sb, framer_model m);
+      bit [7:0] held;
+      bit [7:0] after;
+      int       adopted;
+      int       unmatched;
+      held  = 8'(8 + inner);
+      after = held + 8'd1;
+      sb.expect_no_record(8);
+      for (int k = 9; k < held; k++) sb.expect_no_record(8'(k));
+      sb.expect_record(held, 1, 1, inner);
+      sb.expect_unmatched(held, 0);
+      sb.expect_record(after, 1, 1, 0);
+      sb.expect_unmatched(after, 1);
+      sb.expect_record(after + 8'd1, 1, 0, 0);
+      adopted   = 0;
+      unmatched = 0;
+      foreach (sb.got.records[i]) begin
+        adopted += sb.got.records[i].adopt;
+        unmatched += sb.got.records[i].unmatched;
+      end
+      if (adopted != 2 || unmatched != 1)
+        sb.error($sformatf("%0d adopted and %0d unmatched records", adopted, unmatched));
+      if (sb.lock_losses != 1) sb.error("lock loss count");
+      sb.expect_balanced();
       sb.expect_each_once(0, 8'(frames[$].seq));
     endfunction
   endclass

@@ -32,11 +32,15 @@ package tb_egress_pkg;
     UNLOAD_FROZEN
   } unload_mode_e;
 
-  // Any record, a record of a frame, or a CUT record with CRCE clear
+  // Any record, a record of a frame, a CUT record with CRCE clear, or an ADOPT
+  // record that a failed provisional frame's header stands for or that is
+  // unmatched
   typedef enum {
     RECORD_ANY,
     RECORD_OF_FRAME,
-    RECORD_CUT
+    RECORD_CUT,
+    RECORD_ADOPT,
+    RECORD_ADOPT_UNMATCHED
   } record_kind_e;
 
 
@@ -166,9 +170,9 @@ package tb_egress_pkg;
     int                      drops;
     bit               [31:0] last_rv_header;
     bit                      drop_allowed;
-    int                      cut_accepted;
+    int                      unmatched_accepted;
     int                      record_frames;
-    longint                  cut_offer_cycle;
+    longint                  unmatched_offer_cycle;
     longint                  record_frame_starts [$];
     longint                  record_frame_ends   [$];
 
@@ -266,9 +270,18 @@ package tb_egress_pkg;
       sw_record_t r;
       r = sw_record_t'($urandom());
       if (kind == RECORD_OF_FRAME && r.cut) r.crc_error = 1'b1;
+      if (r.cut && !r.crc_error) r.adopt = 1'b0;
+      r.unmatched = r.cut && !r.crc_error;
       if (kind == RECORD_CUT) begin
-        r     = '0;
-        r.cut = 1'b1;
+        r           = '0;
+        r.cut       = 1'b1;
+        r.unmatched = 1'b1;
+      end
+      if (kind == RECORD_ADOPT || kind == RECORD_ADOPT_UNMATCHED) begin
+        r           = '0;
+        r.adopt     = 1'b1;
+        r.miss      = 4'($urandom());
+        r.unmatched = (kind == RECORD_ADOPT_UNMATCHED);
       end
       r.seq = 8'(records_accepted + record_feed.size());
       record_feed.push_back(r);
@@ -343,8 +356,8 @@ package tb_egress_pkg;
       check(header[31:30] == 2'b00 && header[29] && !header[27] && header[7:0] == 8'h00,
             $sformatf("record frame header %h", header));
       check(opening_record, "record frame with no record waiting");
-      check(record_frames <= cut_accepted, $sformatf(
-            "%0d record frames for %0d CUT records without CRCE", record_frames, cut_accepted));
+      check(record_frames <= unmatched_accepted, $sformatf(
+            "%0d record frames for %0d unmatched records", record_frames, unmatched_accepted));
       check_header_record(header, 1'b1, "record frame");
       for (int i = 0; i < 4; i++) stream.push_back(header[i*8+:8]);
       expected_crc = crc.compute(stream);
@@ -509,9 +522,9 @@ package tb_egress_pkg;
         if (record_waiting < int'(RECORD_DEPTH)) begin
           records_accepted++;
           record_waiting++;
-          if (offered.cut && !offered.crc_error) begin
-            cut_accepted++;
-            cut_offer_cycle = cycle - 2;
+          if (offered.unmatched) begin
+            unmatched_accepted++;
+            unmatched_offer_cycle = cycle - 2;
           end
           record_expect.push_back(offered);
           check(!vif.events.rec_ovf, "rec_ovf for a record with room in the queue");
@@ -682,7 +695,7 @@ package tb_egress_pkg;
       offer_record.delete();
       record_waiting   = 0;
       records_accepted = 0;
-      cut_accepted     = 0;
+      unmatched_accepted     = 0;
       record_frames    = 0;
       opening.delete();
       in_record_frame  = 1'b0;
@@ -746,7 +759,7 @@ package tb_egress_pkg;
       drops          = 0;
       rec_ovf_seen   = 0;
       frames_before  = record_frames;
-      cuts_before    = cut_accepted;
+      cuts_before    = unmatched_accepted;
       records_before = records_accepted;
 
       for (int round = 0; round < rounds; round++) begin
@@ -791,8 +804,8 @@ package tb_egress_pkg;
       check(drops == 0 && rec_ovf_seen == 0, $sformatf(
             "CUT rounds: %0d records dropped, %0d rec_ovf pulses", drops, rec_ovf_seen));
       check(record_frames > frames_before, "CUT rounds sent no record frame");
-      $display("CUT rounds: %0d record frames for %0d CUT records without CRCE, %0d records",
-               record_frames - frames_before, cut_accepted - cuts_before,
+      $display("CUT rounds: %0d record frames for %0d unmatched records, %0d records",
+               record_frames - frames_before, unmatched_accepted - cuts_before,
                records_accepted - records_before);
       drop_allowed   = 1'b0;
       record_percent = 30;
@@ -819,10 +832,10 @@ package tb_egress_pkg;
       check(record_frames == sent_before + 1, $sformatf(
             "CUT record in a sof cycle: %0d record frames, expected 1", record_frames - sent_before));
       check(record_frame_starts.size() != 0 &&
-            record_frame_starts[0] == cut_offer_cycle + SOF_TO_OUT, $sformatf(
-            "CUT record offered at %0d, record frame from %0d, expected %0d", cut_offer_cycle,
+            record_frame_starts[0] == unmatched_offer_cycle + SOF_TO_OUT, $sformatf(
+            "CUT record offered at %0d, record frame from %0d, expected %0d", unmatched_offer_cycle,
             record_frame_starts.size() != 0 ? record_frame_starts[0] : -1,
-            cut_offer_cycle + SOF_TO_OUT));
+            unmatched_offer_cycle + SOF_TO_OUT));
       check(record_waiting == 0, $sformatf(
             "CUT record in a sof cycle: %0d records wait", record_waiting));
 
@@ -844,6 +857,66 @@ package tb_egress_pkg;
       record_percent = 30;
       drain("CUT record beside a sof");
       check(record_expect.size() == 0, "records left after the CUT records beside a sof");
+    endtask
+
+    // Rounds as after a failed provisional frame: frames with their records,
+    // the failed frame with none, the ADOPT record that its header stands for
+    // and an unmatched ADOPT record, offered before the next frame or while
+    // it is sent. Each round owes one record frame, so exactly one record
+    // waits after it, however many rounds run.
+    task adopt_rounds(int rounds);
+      int frames;
+      int frames_before;
+      int unmatched_before;
+      bit during;
+
+      mode             = UNLOAD_FAST;
+      idle_percent     = 0;
+      record_percent   = 100;
+      drop_allowed     = 1'b1;
+      drops            = 0;
+      rec_ovf_seen     = 0;
+      frames_before    = record_frames;
+      unmatched_before = unmatched_accepted;
+
+      for (int round = 0; round < rounds; round++) begin
+        frames = $urandom_range(1, 3);
+        for (int i = 0; i < frames; i++) begin
+          add_frame($urandom_range(0, 5), 1'b0);
+          while (out_q.size() != 0) step();
+          add_record(RECORD_OF_FRAME);
+          repeat ($urandom_range(1, 4)) step();
+        end
+
+        add_frame($urandom_range(0, 5), 1'b1);
+        while (out_q.size() != 0) step();
+        add_record(RECORD_ADOPT);
+        during = 1'($urandom_range(0, 1));
+        if (!during) add_record(RECORD_ADOPT_UNMATCHED);
+        add_frame($urandom_range(0, 5), 1'b0);
+        if (during) begin
+          repeat ($urandom_range(1, 3 * WORD_BEATS + 4)) step();
+          add_record(RECORD_ADOPT_UNMATCHED);
+        end
+        while (out_q.size() != 0 || record_feed.size() != 0) step();
+        add_record(RECORD_OF_FRAME);
+        repeat (QUIET) step();
+
+        check(record_waiting == 1, $sformatf(
+              "ADOPT round %0d (during %0b): %0d records wait, expected 1", round, during,
+              record_waiting));
+      end
+
+      check(drops == 0 && rec_ovf_seen == 0, $sformatf(
+            "ADOPT rounds: %0d records dropped, %0d rec_ovf pulses", drops, rec_ovf_seen));
+      check(record_frames - frames_before == rounds &&
+            unmatched_accepted - unmatched_before == rounds, $sformatf(
+            "ADOPT rounds: %0d record frames for %0d unmatched records in %0d rounds",
+            record_frames - frames_before, unmatched_accepted - unmatched_before, rounds));
+      drop_allowed   = 1'b0;
+      record_percent = 30;
+      drain("ADOPT rounds");
+      check(record_expect.size() == 0, "records left after the ADOPT rounds");
     endtask
 
     task run();
@@ -933,6 +1006,7 @@ package tb_egress_pkg;
       plen = '{BUS_W, BUS_W + 3};
       cut_rounds(CUT_ROUNDS);
       cut_beside_sof();
+      adopt_rounds(CUT_ROUNDS);
 
       // Reset in the middle of a frame
       mode         = UNLOAD_FAST;
@@ -952,8 +1026,8 @@ package tb_egress_pkg;
       random_frames(60, 20);
       check(record_expect.size() == 0, "records never reported");
 
-      $display("random after reset: %0d record frames for %0d CUT records without CRCE",
-               record_frames, cut_accepted);
+      $display("random after reset: %0d record frames for %0d unmatched records",
+               record_frames, unmatched_accepted);
       $display("%0d passed, %0d failed", passed, failed);
     endtask
   endclass

@@ -1157,8 +1157,8 @@ owe a record frame. These are:
 
 * every CUT record with CRCE clear (section 6.7),
 * every ADOPT record other than the first one made after a provisional
-  frame fails its CRC and before the framer next accepts a frame that is
-  delivered.
+  frame that is not cut fails its CRC and before the framer next accepts a
+  frame that is delivered.
 
 The egress owes one record frame for every such record that enters the
 record queue, and none for one that is dropped. While a record frame is

@@ -249,6 +249,18 @@ window until the next delivered header fills it again, which gives the
 credit that the interface specification (section 6.4) grants to idle cycles
 inside the provisional frame.
 
+The read position is a one-hot ring, and the occupancy is a register of its
+own that counts the entries written and the entries that leave. The head
+entry and the two entries behind it are read in parallel, each as an AND-OR
+select of the rotated position, and every entry forms its gap flag from its
+own fields, so the two gap tests are single-bit selects. The number of gaps
+passed over then picks one of the three entries and its hold condition just
+before the output register, and the occupancy after each possible advance is
+formed beforehand and picked in the same way. No decoder or pointer
+subtraction lies on the path from the read position to ``out``. ``a_read_onehot`` and
+``a_read_position`` check that the position is one-hot and that it lies the
+occupancy behind the write pointer.
+
 Without a bound, held adoptions could follow one another with no idle beat
 and no hunting beat, each adding two entries. The framer therefore adopts at
 a failed provisional verdict, held frame or frame in flight, only while the

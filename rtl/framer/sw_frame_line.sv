@@ -42,20 +42,29 @@ module sw_frame_line #(
   // become the sync and header of a frame and are held back. Older beats
   // leave in order, as output beats or as gaps.
 
-  fentry_t           line_q          [DEPTH];
-  logic    [PTR_W:0] wr_q;
-  logic    [PTR_W:0] rd_q;
-  logic    [PTR_W:0] occupancy;
-  fentry_t           head;
-  fentry_t           behind;
-  fentry_t           third;
-  fentry_t           sel;
-  logic              skip;
-  logic              skip_two;
-  logic              pop;
-  fdesc_t            desc_q;
-  fdesc_t            adopt_desc_q;
-  logic              adopt_pending_q;
+  fentry_t             line_q          [DEPTH];
+  logic    [PTR_W-1:0] wr_q;
+  logic    [DEPTH-1:0] rd_q;
+  logic    [DEPTH-1:0] rd_behind;
+  logic    [DEPTH-1:0] rd_third;
+  logic    [DEPTH-1:0] rd_d;
+  logic    [      1:0] advance;
+  logic    [  PTR_W:0] occupancy_q;
+  logic    [  PTR_W:0] occupancy_d;
+  logic    [DEPTH-1:0] gap;
+  fentry_t             head;
+  fentry_t             behind;
+  fentry_t             third;
+  fentry_t             sel;
+  logic                head_free;
+  logic                behind_free;
+  logic                third_free;
+  logic                skip;
+  logic                skip_two;
+  logic                pop;
+  fdesc_t              desc_q;
+  fdesc_t              adopt_desc_q;
+  logic                adopt_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -66,7 +75,7 @@ module sw_frame_line #(
       if (deliver) begin
         for (int e = 0; e < DEPTH; e++) begin
           logic [PTR_W-1:0] age;
-          age = wr_q[PTR_W-1:0] - PTR_W'(e);
+          age = wr_q - PTR_W'(e);
           if ((age != '0) && (age < PTR_W'(WINDOW_BEATS))) begin
             line_q[e].keep <= 1'b1;
             line_q[e].kind <= (age >= PTR_W'(WORD_BEATS)) ? SW_KIND_SYNC : SW_KIND_HEADER;
@@ -74,8 +83,8 @@ module sw_frame_line #(
           end
         end
       end
-      line_q[wr_q[PTR_W-1:0]] <= push_entry;
-      wr_q                    <= wr_q + 1'b1;
+      line_q[wr_q] <= push_entry;
+      wr_q         <= wr_q + 1'b1;
     end
   end
 
@@ -95,28 +104,92 @@ module sw_frame_line #(
   logic     record_after_q;
   logic     record_after_d;
 
-  assign occupancy = wr_q - rd_q;
-  assign head = line_q[rd_q[PTR_W-1:0]];
-  assign behind = line_q[rd_q[PTR_W-1:0]+PTR_W'(1'b1)];
-  assign third = line_q[rd_q[PTR_W-1:0]+PTR_W'(2'd2)];
+  // The read position is one-hot and the occupancy is a register of its
+  // own. The reads at the head and the two entries behind it are then
+  // AND-OR trees, and no decoder or subtraction lies before the gap tests.
+  function automatic logic [DEPTH-1:0] rotate(input logic [DEPTH-1:0] position,
+                                              input int unsigned steps);
+    return (position << steps) | (position >> (DEPTH - steps));
+  endfunction
 
-  // Gaps at the head leave without taking the output cycle, so that every
-  // gap makes up one cycle of a stall. Two gaps are passed over at most,
-  // because the stall of one adopted record is two cycles.
-  assign skip      = !head.keep && !head.adopt_rec && !head.cut &&
-                     (occupancy > (PTR_W + 1)'(pending) + (PTR_W + 1)'(1'b1));
-  assign skip_two  = skip && !behind.keep && !behind.adopt_rec && !behind.cut &&
-                     (occupancy > (PTR_W + 1)'(pending) + (PTR_W + 1)'(2'd2));
-  assign sel = skip_two ? third : (skip ? behind : head);
+  function automatic fentry_t read_at(input logic [DEPTH-1:0] position,
+                                      input fentry_t entries[DEPTH]);
+    logic [$bits(fentry_t)-1:0] bits;
+    bits = '0;
+    for (int e = 0; e < DEPTH; e++) bits |= {$bits(fentry_t) {position[e]}} & entries[e];
+    return fentry_t'(bits);
+  endfunction
 
   // An adopted or CUT record waits one cycle when a verdict is already due.
   // The record of a held frame rides on the failed provisional frame's last
   // beat and leaves two cycles after it, after that frame's verdict, so no
   // beat or record may leave in between. A CUT record entry is no beat, and
   // its data holds the SEQ of its record.
-  assign pop       = (occupancy > (PTR_W + 1)'(pending)) &&
-                     !((sel.adopt_rec || sel.cut) && !sel.eof && vrd_hold_q) &&
-                     !(record_after_q && (sel.keep || sel.adopt_rec || sel.cut));
+  function automatic logic may_leave(input logic keep, input logic record_entry, input logic eof,
+                                     input logic hold, input logic record_after);
+    return !(record_entry && !eof && hold) && !(record_after && (keep || record_entry));
+  endfunction
+
+  // Gap flags
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      gap[e] = !line_q[e].keep && !line_q[e].adopt_rec && !line_q[e].cut;
+    end
+  end
+
+  // Three candidates in parallel
+  assign rd_behind = rotate(rd_q, 1);
+  assign rd_third = rotate(rd_q, 2);
+  assign head = read_at(rd_q, line_q);
+  assign behind = read_at(rd_behind, line_q);
+  assign third = read_at(rd_third, line_q);
+  assign head_free = may_leave(
+      head.keep, head.adopt_rec || head.cut, head.eof, vrd_hold_q, record_after_q
+  );
+  assign behind_free = may_leave(
+      behind.keep, behind.adopt_rec || behind.cut, behind.eof, vrd_hold_q, record_after_q
+  );
+  assign third_free = may_leave(
+      third.keep, third.adopt_rec || third.cut, third.eof, vrd_hold_q, record_after_q
+  );
+
+  // Gaps at the head leave without taking the output cycle, so that every
+  // gap makes up one cycle of a stall. Two gaps are passed over at most,
+  // because the stall of one adopted record is two cycles.
+  assign skip = |(rd_q & gap) && (occupancy_q > (PTR_W + 1)'(pending) + (PTR_W + 1)'(1'b1));
+  assign skip_two = skip && |(rd_behind & gap) &&
+                    (occupancy_q > (PTR_W + 1)'(pending) + (PTR_W + 1)'(2'd2));
+
+  // Late select
+  assign sel = skip_two ? third : (skip ? behind : head);
+  assign pop = (occupancy_q > (PTR_W + 1)'(pending)) &&
+               (skip_two ? third_free : (skip ? behind_free : head_free));
+
+  // The occupancy after each advance is formed from registers and push
+  // alone, and the skip and pop decisions select one at the end, to keep an
+  // adder off the path behind pop.
+  assign advance = 2'(skip) + 2'(skip_two) + 2'(pop);
+
+  always_comb begin
+    case (advance)
+      2'd0: begin
+        rd_d        = rd_q;
+        occupancy_d = occupancy_q + (PTR_W + 1)'(push);
+      end
+      2'd1: begin
+        rd_d        = rd_behind;
+        occupancy_d = occupancy_q + (PTR_W + 1)'(push) - (PTR_W + 1)'(1);
+      end
+      2'd2: begin
+        rd_d        = rd_third;
+        occupancy_d = occupancy_q + (PTR_W + 1)'(push) - (PTR_W + 1)'(2);
+      end
+      default: begin
+        rd_d        = rotate(rd_q, 3);
+        occupancy_d = occupancy_q + (PTR_W + 1)'(push) - (PTR_W + 1)'(3);
+      end
+    endcase
+  end
 
   always_comb begin
     out_d          = '0;
@@ -168,7 +241,8 @@ module sw_frame_line #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_q           <= '0;
+      rd_q           <= DEPTH'(1'b1);
+      occupancy_q    <= '0;
       out_q          <= '0;
       out_bank_q     <= 1'b0;
       vrd_hold_q     <= 1'b0;
@@ -176,7 +250,8 @@ module sw_frame_line #(
       vrd_cut_q      <= 1'b0;
       record_after_q <= 1'b0;
     end else begin
-      rd_q           <= rd_q + (PTR_W + 1)'(skip) + (PTR_W + 1)'(skip_two) + (PTR_W + 1)'(pop);
+      rd_q           <= rd_d;
+      occupancy_q    <= occupancy_d;
       out_q          <= out_d;
       out_bank_q     <= sel.bank;
       vrd_hold_q     <= vrd_hold_d;
@@ -209,7 +284,7 @@ module sw_frame_line #(
   assign adopt_bank    = adopt_desc_q.bank;
 
   // No stall of an earlier adopted record is left to make up
-  assign settled       = (occupancy <= (PTR_W + 1)'(WINDOW_BEATS)) && !adopt_pending_q;
+  assign settled       = (occupancy_q <= (PTR_W + 1)'(WINDOW_BEATS)) && !adopt_pending_q;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -239,11 +314,15 @@ module sw_frame_line #(
   end
 
   a_line_room :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= (PTR_W + 1)'(DEPTH - 1));
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy_q <= (PTR_W + 1)'(DEPTH - 1));
   a_line_gated :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy <= (PTR_W + 1)'(WINDOW_BEATS + 2));
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy_q <= (PTR_W + 1)'(WINDOW_BEATS + 2));
+  a_read_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(rd_q));
+  a_read_position :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_q[wr_q-occupancy_q[PTR_W-1:0]]);
   a_pending_in_line :
-  assert property (@(posedge clk) disable iff (!rst_n) (PTR_W + 1)'(pending) <= occupancy);
+  assert property (@(posedge clk) disable iff (!rst_n) (PTR_W + 1)'(pending) <= occupancy_q);
   a_desc_free :
   assert property (@(posedge clk) disable iff (!rst_n) deliver |-> !chk_desc_busy_q);
   a_adopt_desc_free :

@@ -661,3 +661,13 @@ check, or a weakness found by a probe or by reasoning.
     listed in `dv/known_failures.list`. The repair rate of `mem_campaign`
     is unchanged, because a repair in the wrong order covers the same
     addresses.
+66. The framer unit testbench draws its stimulus from `+seed`, which the
+    unit runs of `make test` do not pass, so the seed of `dv/unit.list`
+    changes only the random start state and every unit run uses stimulus
+    seed 1. With other stimulus seeds `framer_large` fails one test each at
+    `+seed=2` (`multi_bit_crc_errors`, a verdict of 1 for SEQ 7) and at
+    `+seed=101` (`random_2`, 11 entries in use after the drain). Both fail
+    the same way with the delay line of commit 43ccc12, so the one-hot read
+    side does not cause them. Their cause has not been traced. Seeds 1, 2,
+    3, 7, 23 and 101 were run on the four framer unit runs, and the other
+    22 runs passed.

@@ -149,9 +149,9 @@ class tb_scoreboard;
       log.error($sformatf("record frame: CRC 0x%08h, expected 0x%08h",
                           take_field(monitor.beats, 2 * FIELD_BEATS), crc));
     // A mirrored header can take over an owed record frame, so the model bounds them from above
-    if (record_frames >= model.cut_notes)
-      log.error($sformatf("record frame %0d with %0d CUT records without a frame made (%s)",
-                          record_frames + 1, model.cut_notes, decode_record(status)));
+    if (record_frames >= model.unmatched_records)
+      log.error($sformatf("record frame %0d with %0d records that owe one made (%s)",
+                          record_frames + 1, model.unmatched_records, decode_record(status)));
     if (debug) $display("[%0t] RECORD FRAME %s", $time, decode_record(status));
     record_frames++;
     for (int i = 0; i < 3 * FIELD_BEATS; i++) begin

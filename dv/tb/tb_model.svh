@@ -25,6 +25,8 @@ class tb_fevent;
   // The pins were given up inside the frame, or the event is a lone CUT record
   bit cut;
   bit cut_only;
+  // The record has no status header to stand for it, so it owes a record frame
+  bit unmatched;
 
   function string describe();
     if (cut_only) return $sformatf("CUT record RSEQ %0d", seq);
@@ -55,6 +57,7 @@ class tb_record;
   int capture;
   int source;
   bit flush;
+  bit unmatched;
   // CMPF is taken as seen, where a node clear raced the commit
   bit compare_fail_open;
 
@@ -197,8 +200,12 @@ class tb_model;
   bit beat_framed;
   pin_held_e cut_held;
   int cuts;
-  // CUT records with CRCE clear, each owed a record frame by the egress
-  int cut_notes;
+  // Records that owe a record frame: CUT records with CRCE clear and unmatched ADOPT records
+  int unmatched_records;
+  // From the verdict of a failed provisional frame that was not cut to the next delivered
+  // frame's acceptance, the failed frame's header stands for the first ADOPT record
+  bit adopt_window;
+  int window_adopts;
 
   // Pattern tracker
   bit pattern_open;
@@ -397,7 +404,9 @@ class tb_model;
     pins_off = 0;
     cut_cycle = -1;
     cut_fill = 0;
-    cut_notes = 0;
+    unmatched_records = 0;
+    adopt_window = 0;
+    window_adopts = 0;
     pattern_open = 0;
     seq_window   = 8;
     for (int n = 0; n < NODES; n++) begin
@@ -550,6 +559,7 @@ class tb_model;
 
   function void start_frame(tb_fevent frame, bit provisional);
     if (owed < 0) owed = 0;
+    adopt_window = 0;
     current = frame;
     current.prov = provisional;
     mode = FR_FRAME;
@@ -665,6 +675,7 @@ class tb_model;
       if (good) begin
         current.adopt  = 1;
         current.crc_ok = 1;
+        mark_adopt(current);
         events.push_back(current);
         has_ref = 1;
         ref_seq = current.seq;
@@ -688,6 +699,8 @@ class tb_model;
       return;
     end
     if (current.prov && !good) begin
+      adopt_window  = 1;
+      window_adopts = 0;
       if (second_active && second_mode == FR_FRAME && second_frame.stop - 1 > beat) begin
         tb_fevent adopted = second_frame;
         if (!adoption_allowed(adopted.describe()))
@@ -719,6 +732,13 @@ class tb_model;
     bound = current.stop;
   endfunction
 
+  // Only the first ADOPT record of the window has a status header
+  function void mark_adopt(tb_fevent frame);
+    frame.unmatched = !adopt_window || window_adopts > 0;
+    if (adopt_window) window_adopts++;
+    if (frame.unmatched) unmatched_records++;
+  endfunction
+
   // Adopted frames are tracked to their CRC without delivery
   function void adopt_frame(tb_fevent frame);
     current = frame;
@@ -733,6 +753,7 @@ class tb_model;
     held.crc_ok = 1;
     adopted_miss(held, beat);
     track_open_copy(held);
+    mark_adopt(held);
     events.push_back(held);
     has_ref = 1;
     ref_seq = held.seq;
@@ -849,6 +870,7 @@ class tb_model;
       tb_fevent note = new();
       note.cut = 1;
       note.cut_only = 1;
+      note.unmatched = 1;
       note.source = FILL_SOURCE;
       if (mode == FR_FRAME) begin
         note.seq = current.seq;
@@ -856,7 +878,7 @@ class tb_model;
         current.cut = 1;
       end
       events.push_back(note);
-      cut_notes++;
+      unmatched_records++;
     end
     if (debug)
       $display("[%0t] PINS given up at cycle %0d, %s: %s", $time, cycle, cut_held.name(),
@@ -980,6 +1002,7 @@ class tb_model;
     record.miss = frame.miss_unknown ? 15 : (frame.miss > 15 ? 15 : frame.miss);
     record.capture = frame.last ? outcome : 0;
     record.source = frame.source;
+    record.unmatched = frame.unmatched;
     records.push_back(record);
     counter[CNT_MISSING] += frame.miss_unknown ? 1 : frame.miss;
     if (frame.crc_ok) counter[CNT_FRAMES_OK]++;
@@ -994,6 +1017,7 @@ class tb_model;
     record.seq = frame.seq;
     record.cut = 1;
     record.source = frame.source;
+    record.unmatched = frame.unmatched;
     records.push_back(record);
   endfunction
 

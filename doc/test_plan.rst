@@ -193,7 +193,8 @@ Interface Specification.
    * - Egress frames, status header and records (10)
      - ``basic``, ``review_b``, ``random``, ``resp_window_3w2``,
        ``resp_window_pmax``, ``resp_one_packet``, ``resp_record_queue_full``,
-       ``record_queue_overflow``
+       ``record_queue_overflow``, ``pin_cut_record_frames``,
+       ``held_adopt_rounds``
      - ``egress``
      - ``c_end_held_by_egress``, ``c_record_queue_full``
    * - Slot map banks, validation and banks in use (5)
@@ -939,6 +940,22 @@ The table lists the tests.
      - No assertion fails. R is adopted in flight with MISS 15, STATUS.LOCKED
        is set after it, frames s + 20 and s + 21 are sent without PROV and
        with MISS 0, and ADOPTED and LOCK_LOSS read 4.
+   * - ``held_adopt_rounds``
+     - The bank of ``held_makeup``. Three frames, then 20 rounds, each from
+       LOCKED at a frame s - 1: the sync word and header of a false frame P
+       (s + 1) at the boundary, two zero beats, a frame R (s + 2, two
+       packets) that ends one beat before P's claimed last beat, a frame T
+       (s + 3) that begins in P's last beat, frames s + 4 and s + 5 and 30
+       idle cycles. The traffic drains after every round. After the last
+       round one frame of COUNT 0 follows.
+     - P has no record. R is adopted at P's verdict with MISS 2 and T in
+       LOCKED with MISS 0, and frames s + 4 and s + 5 are sent without PROV
+       and with MISS 0. After every round STATUS.REC_OVF is clear and at
+       most one record waits. After the empty frame only its own record
+       waits. The records leave in frame order, each once, and exactly one
+       record frame is sent in each round, because P's header can stand
+       for R's record only. The model marks T's record alone and refuses no
+       adoption, and ADOPTED reads 40 and LOCK_LOSS 20.
 
 Lock returns at the end of the header of the first frame after the error
 that receives a record, or at its verdict when that frame is adopted, which
@@ -1146,16 +1163,19 @@ begun in LOCKED costs lock once (LOCK_LOSS), and on the 32-bit bus the whole
 sync word with a fill header also counts in HDR_REJECT. A CUT record without
 a frame counts in no global counter and raises no interrupt.
 
-A CUT record with CRCE clear makes the egress owe a record frame
-(Interface Specification, section 10.3). The scoreboard takes a frame with
-RF set in its status header as a record frame of three fields, checks its
-sync word, its header (RF, RV and the record, PROV and SEQ zero) and its
-CRC, and puts its record into the record order between the frames around
-it. A record frame is accepted only while the model has made more CUT
-records with CRCE clear than record frames were sent. A mirrored header can
-take over an owed record frame, so the scoreboard does not require one
-record frame for each such record, and only ``pin_cut_record_frames``
-counts them. ``pin_cut_record_frames`` does not poll ACTIVE and has no
+A record that no status header stands for makes the egress owe a record
+frame (Interface Specification, section 10.3). The reference model marks
+every CUT record with CRCE clear and every ADOPT record except the first one
+made between the verdict of a provisional frame that fails its CRC without
+being cut and the next acceptance of a delivered frame. The scoreboard takes
+a frame with RF set in its status header as a record frame of three fields,
+checks its sync word, its header (RF, RV and the record, PROV and SEQ zero)
+and its CRC, and puts its record into the record order between the frames
+around it. A record frame is accepted only while the model has marked more
+records than record frames were sent. A mirrored header can take over an
+owed record frame, so the scoreboard does not require one record frame for
+each marked record, and only ``pin_cut_record_frames`` and
+``held_adopt_rounds`` count them. ``pin_cut_record_frames`` does not poll ACTIVE and has no
 broken pattern, so of the checks listed above it makes the one on the run's
 end and the one on the state that the model's framer held, a sync word or
 header.

@@ -24,6 +24,7 @@ class tb_held_tests extends tb_test_base;
       "held_bank_rule": held_bank_rule();
       "held_makeup": held_makeup('{0, 1, 2});
       "adopted_window_write": adopted_window_write();
+      "held_adopt_rounds": held_adopt_rounds();
       default: log.error($sformatf("test %s is not a held frame test", name));
     endcase
   endtask
@@ -917,5 +918,122 @@ class tb_held_tests extends tb_test_base;
     expect_false_frames(false_count, what);
     check_counter(CNT_ADOPTED, 4, what);
     check_counter(CNT_LOCK_LOSS, 4, what);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // 10 Second ADOPT record in every round
+  // --------------------------------------------------------------------------
+
+  // Each round, from LOCKED at a frame s - 1: a false frame P (s + 1) at the boundary wraps
+  // a frame R (s + 2) and claims to end one beat after it, so R is held and adopted at P's
+  // verdict. The frame T (s + 3) behind R begins in P's last beat and is adopted in LOCKED.
+  // Two frames follow. P's header can stand for R's record only, so T's record owes a record
+  // frame, and a missing one leaves one more record waiting after every round.
+  task automatic held_adopt_rounds();
+    int rounds = 20;
+    int false_count[$];
+    bit [7:0] false_seq[$];
+    bit [7:0] expected_seq[$];
+    tb_frame lead[$];
+    tb_frame held[$];
+    tb_frame behind[$];
+    tb_frame trail[$];
+    int flush_id;
+    int unmatched = 0;
+    string what = "held_adopt_rounds";
+    bare_setup();
+    add_orphans(3, 2, lead);
+    env.stream.add_idle(30);
+    env.send();
+    env.drain(200);
+
+    for (int round = 0; round < rounds; round++) begin
+      bit [7:0] s = env.gen.next_seq;
+      bit [31:0] status;
+      string step = $sformatf("%s, round %0d", what, round);
+
+      // P around R, T from P's last beat, two frames
+      false_seq.push_back(s + 1);
+      env.gen.next_seq = s + 2;
+      held.push_back(orphan_frame(0, 2));
+      false_count.push_back(add_wrapped(s + 1, held[$], held[$].beats.size()));
+      behind.push_back(orphan_frame(0, 2));
+      env.stream.add_frame(behind[$]);
+      add_orphans(2, 2, trail);
+      env.stream.add_idle(30);
+      env.send();
+      env.drain(200);
+
+      // Record queue after the round
+      env.apb.read(REG_STATUS, status);
+      if (status[4]) log.error({step, ": STATUS.REC_OVF set"});
+      $display("RECORDS: %s: %0d waiting, %0d record frames", step, env.model.records.size(),
+               env.board.record_frames);
+      if (env.model.records.size() > 1)
+        log.error($sformatf("%s: %0d records wait after the round, expected at most 1", step,
+                            env.model.records.size()));
+    end
+
+    // One empty frame carries the last record out
+    begin
+      tb_frame flush[$];
+      flush.push_back(env.gen.empty_frame(0, env.shadow[0]));
+      flush_id = flush[0].id;
+      env.flush_sources[flush_id] = 1;
+      env.register_frames(flush);
+      env.stream.add_frame(flush[0], 40);
+      env.send();
+      env.drain(200);
+    end
+    if (env.model.records.size() != 1 || env.model.records[0].source != flush_id)
+      log.error($sformatf("%s: %0d records wait after one empty frame, expected its own alone",
+                          what, env.model.records.size()));
+    env.board.final_check(2, env.flush_sources);
+    env.check_registers();
+
+    // Records and egress frames of every round
+    foreach (held[r]) begin
+      string step = $sformatf("%s, round %0d", what, r);
+      bit [31:0] status;
+      if (seen_records(false_seq[r], status) != 0)
+        log.error($sformatf("%s: false frame SEQ %0d got a record (%s)", step, false_seq[r],
+                            env.board.decode_record(status)));
+      expect_adopted(held[r], 2, 0, step);
+      expect_adopted(behind[r], 0, 0, step);
+      for (int f = 2 * r; f < 2 * r + 2; f++) expect_delivered(trail[f], 0, 0, step);
+    end
+
+    // Every record sent once and in frame order, the empty frame's own still waiting
+    foreach (lead[f]) expected_seq.push_back(lead[f].seq);
+    foreach (held[r]) begin
+      expected_seq.push_back(held[r].seq);
+      expected_seq.push_back(behind[r].seq);
+      expected_seq.push_back(trail[2*r].seq);
+      expected_seq.push_back(trail[2*r+1].seq);
+    end
+    if (env.board.record_history.size() != expected_seq.size())
+      log.error($sformatf("%s: %0d records sent, expected %0d", what,
+                          env.board.record_history.size(), expected_seq.size()));
+    foreach (env.board.record_history[i])
+    if (i < expected_seq.size() && env.board.record_history[i][15:8] != expected_seq[i]) begin
+      log.error($sformatf("%s: record %0d has RSEQ %0d, expected %0d", what, i,
+                          env.board.record_history[i][15:8], expected_seq[i]));
+      break;
+    end
+
+    // One record frame for each T, and the model marks T's record alone
+    foreach (env.board.matched[i]) if (env.board.matched[i].unmatched) unmatched++;
+    if (unmatched != rounds)
+      log.error($sformatf("%s: the model marks %0d records for a record frame, expected %0d",
+                          what, unmatched, rounds));
+    if (env.board.record_frames != rounds)
+      log.error($sformatf("%s: %0d record frames for %0d rounds", what, env.board.record_frames,
+                          rounds));
+    expect_false_frames(false_count, what);
+    if (env.model.refused_adoptions != 0)
+      log.error($sformatf("%s: the model refused %0d adoptions", what,
+                          env.model.refused_adoptions));
+    check_counter(CNT_ADOPTED, 2 * rounds, what);
+    check_counter(CNT_LOCK_LOSS, rounds, what);
   endtask
 endclass

@@ -85,7 +85,7 @@ class tb_test_registry;
 
       "held_adopt", "held_adopt_same", "held_forged", "held_dropped", "held_bank_write",
       "held_fail_hunt", "held_window", "held_bank_rule", "held_makeup",
-      "adopted_window_write": begin
+      "adopted_window_write", "held_adopt_rounds": begin
         tb_held_tests group = new(env);
         return group;
       end

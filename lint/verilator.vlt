@@ -22,12 +22,15 @@ lint_off -rule UNUSEDPARAM -file "*/sw_types.svh"
 
 // The concurrent assertions sample the resets on the clock, which Verilator
 // counts as a synchronous use. The logic itself uses them only as
-// asynchronous resets. Outside synthesis the synchronized resets leave their
+// asynchronous resets. This holds for the reset of the TAP crossing's ready
+// flag as well. Outside synthesis the synchronized resets leave their
 // synchronizers through an OR, so the warning names them and not the flops.
 lint_off -rule SYNCASYNCNET -file "*/sw_psn.sv" -match "*'rst_n'"
 lint_off -rule SYNCASYNCNET -file "*/sw_psn.sv" -match "*'trst_n'"
 lint_off -rule SYNCASYNCNET -file "*/sw_psn.sv" -match "*'sw_psn.clk_rst_n'"
 lint_off -rule SYNCASYNCNET -file "*/sw_psn.sv" -match "*'sw_psn.tck_rst_n'"
+lint_off -rule SYNCASYNCNET -file "*/sw_tap_xfer.sv" -match "*.u_xfer.ready_rst_in'"
+lint_off -rule SYNCASYNCNET -file "*/sw_tap_xfer.sv" -match "*.u_xfer.ready_rst_n'"
 
 // The last flop of a release synchronizer is the asynchronous reset of its
 // domain and is loaded from the flop before it, which is the intended use.

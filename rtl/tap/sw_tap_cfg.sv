@@ -60,6 +60,9 @@ module sw_tap_cfg #(
 
   logic                                tap_alive;
   logic                                req;
+  logic                                rst_pending;
+  logic                                rst_clear;
+  logic [          2:0]                quiet;
   logic                                xfer_write;
   logic [SW_ADDR_W-1:0]                xfer_addr;
   logic [   DATA_W-1:0]                xfer_data;
@@ -74,9 +77,12 @@ module sw_tap_cfg #(
   logic                                clk_ack;
   logic                                clk_idle;
   logic                                clk_alive;
+  logic                                clk_ready;
   logic                                clk_ack_sync;
   logic                                clk_idle_sync;
   logic                                clk_alive_sync;
+  logic                                clk_ready_sync;
+  logic                                rst_pending_sync;
   logic                                result_err;
   logic [    CRC_W-1:0]                result_crc;
   logic [   DATA_W-1:0]                result_data;
@@ -221,11 +227,30 @@ module sw_tap_cfg #(
   // low. After a TAP reset the clk side may still be finishing a request
   // that the TAP no longer knows about, and the idle synchronizer resets to
   // the safe value.
-  assign start = !req && !test_logic_reset && (|mb_busy) && clk_alive_sync && clk_idle_sync &&
-      !clk_ack_sync;
-  assign finish = req && !test_logic_reset && (clk_ack_sync || !clk_alive_sync);
+  assign start = !req && !test_logic_reset && (|mb_busy) && !rst_pending_sync && (&quiet) &&
+      clk_ready_sync && clk_alive_sync && clk_idle_sync && !clk_ack_sync;
+  assign finish = req && !test_logic_reset && (clk_ack_sync || rst_pending_sync);
   assign result_load = finish;
   assign result_lost = !clk_ack_sync;
+
+  // rst_n flag
+  // Every rst_n assertion sets the flag, so that the TAP learns of a pulse
+  // too short for the clk side's status to show it. The TAP ends its
+  // request as lost, then clears the flag, and the clk side raises ready
+  // only after it has seen the flag clear. Requests wait four edges after
+  // each clear and after Test-Logic-Reset, until the synchronizers hold
+  // samples taken after it.
+  assign rst_clear = rst_pending_sync && !req;
+
+  always_ff @(posedge tck or negedge rst_n) begin
+    if (!rst_n) rst_pending <= 1'b1;
+    else if (rst_clear) rst_pending <= 1'b0;
+  end
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) quiet <= '0;
+    else quiet <= (rst_clear || test_logic_reset) ? '0 : {quiet[1:0], 1'b1};
+  end
 
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
@@ -255,13 +280,13 @@ module sw_tap_cfg #(
   end
 
   sw_sync #(
-      .WIDTH (3),
+      .WIDTH (5),
       .STAGES(2)
   ) u_sync_clk (
       .clk  (tck),
       .rst_n(trst_n),
-      .d    ({clk_alive, clk_idle, clk_ack}),
-      .q    ({clk_alive_sync, clk_idle_sync, clk_ack_sync})
+      .d    ({clk_ready, rst_pending, clk_alive, clk_idle, clk_ack}),
+      .q    ({clk_ready_sync, rst_pending_sync, clk_alive_sync, clk_idle_sync, clk_ack_sync})
   );
 
   // --------------------------------------------------------------------------
@@ -272,21 +297,23 @@ module sw_tap_cfg #(
       .cfg_req_t(cfg_req_t),
       .cfg_rsp_t(cfg_rsp_t)
   ) u_xfer (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .tap_req    (req),
-      .tap_alive  (tap_alive),
-      .tap_write  (xfer_write),
-      .tap_addr   (xfer_addr),
-      .tap_data   (xfer_data),
-      .ack        (clk_ack),
-      .idle       (clk_idle),
-      .alive      (clk_alive),
-      .result_err (result_err),
-      .result_crc (result_crc),
-      .result_data(result_data),
-      .cfg_req    (cfg_req),
-      .cfg_rsp    (cfg_rsp)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tap_req     (req),
+      .tap_alive   (tap_alive),
+      .tap_rst_done(!rst_pending),
+      .tap_write   (xfer_write),
+      .tap_addr    (xfer_addr),
+      .tap_data    (xfer_data),
+      .ack         (clk_ack),
+      .idle        (clk_idle),
+      .alive       (clk_alive),
+      .ready       (clk_ready),
+      .result_err  (result_err),
+      .result_crc  (result_crc),
+      .result_data (result_data),
+      .cfg_req     (cfg_req),
+      .cfg_rsp     (cfg_rsp)
   );
 
   // --------------------------------------------------------------------------
@@ -308,14 +335,23 @@ module sw_tap_cfg #(
   assert property (@(posedge tck) disable iff (!trst_n || !settled[1]) $rose(
       req
   ) |-> $past(
-      !clk_ack_sync && clk_idle_sync && clk_alive_sync
+      !clk_ack_sync && clk_idle_sync && clk_alive_sync && clk_ready_sync && !rst_pending_sync
   ));
   a_req_fall :
   assert property (@(posedge tck) disable iff (!trst_n || !settled[1]) $fell(
       req
   ) |-> $past(
-      clk_ack_sync || !clk_alive_sync || test_logic_reset
+      clk_ack_sync || rst_pending_sync || test_logic_reset
   ));
+  // rst_n flag
+  a_lost_on_reset :
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1])
+      req && rst_pending_sync && !clk_ack_sync && !test_logic_reset |-> result_load && result_lost);
+  a_clear_without_request :
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1]) rst_clear |-> !req);
+  a_quiet_after_clear :
+  assert property (@(posedge tck) disable iff (!trst_n || !settled[1])
+      rst_clear || test_logic_reset |=> !start [* 3]);
   a_req_data_stable :
   assert property (@(posedge tck) disable iff (!trst_n || !settled[1]) req |=> !req || $stable(
       {xfer_write, xfer_addr, xfer_data}

@@ -14,12 +14,14 @@ module sw_tap_xfer
     input  logic                     rst_n,
     input  logic                     tap_req,
     input  logic                     tap_alive,
+    input  logic                     tap_rst_done,
     input  logic                     tap_write,
     input  logic     [SW_ADDR_W-1:0] tap_addr,
     input  logic     [   DATA_W-1:0] tap_data,
     output logic                     ack,
     output logic                     idle,
     output logic                     alive,
+    output logic                     ready,
     output logic                     result_err,
     output logic     [    CRC_W-1:0] result_crc,
     output logic     [   DATA_W-1:0] result_data,
@@ -40,6 +42,9 @@ module sw_tap_xfer
   xfer_state_e state;
   logic        tap_req_sync;
   logic        tap_alive_sync;
+  logic        tap_rst_done_sync;
+  logic        ready_rst_in;
+  logic        ready_rst_n;
 
   // Address bits 0 to 19, then data bits 0 to 31
   function automatic logic [CRC_W-1:0] readback_crc(logic [SW_ADDR_W-1:0] addr,
@@ -60,14 +65,53 @@ module sw_tap_xfer
   // --------------------------------------------------------------------------
 
   sw_sync #(
-      .WIDTH (2),
+      .WIDTH (3),
       .STAGES(2)
   ) u_sync_tap (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    ({tap_alive, tap_req}),
-      .q    ({tap_alive_sync, tap_req_sync})
+      .d    ({tap_rst_done, tap_alive, tap_req}),
+      .q    ({tap_rst_done_sync, tap_alive_sync, tap_req_sync})
   );
+
+  // --------------------------------------------------------------------------
+  // Ready
+  // --------------------------------------------------------------------------
+
+  // Ready falls with rst_n and whenever the TAP drops tap_alive (trst_n or
+  // Test-Logic-Reset), so that no request from before either reset can be
+  // taken. Its reset is released two edges late, so that it rises only on
+  // samples taken after the TAP came back, and only once the TAP has
+  // cleared its rst_n flag with its request low.
+`ifndef SYNTHESIS
+  // As in sw_rst_sync, the input is held high through the active region of
+  // time 0. A simulation that starts tap_alive low would otherwise give the
+  // synchronizer no falling edge and leave it at its start values.
+  logic power_up;
+
+  initial begin
+    power_up = 1'b1;
+    power_up <= 1'b0;
+  end
+
+  assign ready_rst_in = (rst_n & tap_alive) | power_up;
+`else
+  assign ready_rst_in = rst_n & tap_alive;
+`endif
+
+  sw_rst_sync u_ready_rst_sync (
+      .clk      (clk),
+      .rst_n_in (ready_rst_in),
+      .rst_n_out(ready_rst_n)
+  );
+
+  always_ff @(posedge clk or negedge ready_rst_n) begin
+    if (!ready_rst_n) begin
+      ready <= 1'b0;
+    end else if (state == XFER_IDLE && !tap_req_sync && tap_alive_sync && tap_rst_done_sync) begin
+      ready <= 1'b1;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Sequencer
@@ -85,7 +129,7 @@ module sw_tap_xfer
       unique case (state)
         XFER_IDLE: begin
           idle <= 1'b1;
-          if (tap_req_sync && tap_alive_sync) begin
+          if (ready && tap_req_sync && tap_alive_sync) begin
             cfg_req.valid <= 1'b1;
             cfg_req.write <= tap_write;
             cfg_req.addr  <= tap_addr;
@@ -174,6 +218,19 @@ module sw_tap_xfer
       cfg_req.valid && cfg_rsp.ready |=> !cfg_req.valid);
   a_ready_with_valid :
   assert property (@(posedge clk) disable iff (!settled[1]) cfg_rsp.ready |-> cfg_req.valid);
+
+  // Requests only from a TAP that has cleared its rst_n flag since the last
+  // reset of either side
+  a_take_ready :
+  assert property (@(posedge clk) disable iff (!settled[1]) $rose(cfg_req.valid) |-> $past(ready));
+  a_ready_rise :
+  assert property (@(posedge clk) disable iff (!settled[1]) $rose(
+      ready
+  ) |-> $past(
+      tap_rst_done_sync && !tap_req_sync && tap_alive_sync
+  ));
+  a_ready_low_without_tap :
+  assert property (@(posedge clk) disable iff (!settled[1]) !tap_alive |-> !ready);
 `endif
 
 endmodule

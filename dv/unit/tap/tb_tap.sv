@@ -14,6 +14,7 @@ module tb_tap;
   localparam realtime CLK_PERIOD = 12.5;
   localparam int unsigned LATENCY_MAX = 24;
   localparam int unsigned SLOW_LATENCY = 40;
+  localparam int unsigned SWEEP_LATENCY = 8;
   localparam int unsigned CYCLE_LIMIT = 8_000_000;
 
   typedef struct {
@@ -22,6 +23,7 @@ module tb_tap;
     bit [31:0] wdata;
     bit [31:0] rdata;
     bit        err;
+    realtime   at;
   } bus_txn_t;
 
   logic        clk;
@@ -84,6 +86,7 @@ module tb_tap;
   bit                 serving;
   int unsigned        countdown;
   sw_cfg_req_t        held;
+  realtime            held_at;
   bit                 ready_given;
 
   function automatic void bus_error(string what);
@@ -106,6 +109,7 @@ module tb_tap;
     txn.wdata = held.wdata;
     txn.err   = error_window(held.addr);
     txn.rdata = '0;
+    txn.at    = held_at;
     if (!txn.err && held.write) register_file[held.addr] = held.wdata;
     else if (!txn.err)
       txn.rdata = register_file.exists(
@@ -138,6 +142,7 @@ module tb_tap;
         end
       end else if (cfg_req.valid && !cfg_rsp.ready) begin
         held      = cfg_req;
+        held_at   = $realtime;
         countdown = $urandom_range(latency_min, latency_max) - 1;
         if (countdown == 0) answer();
         else serving = 1'b1;
@@ -203,6 +208,23 @@ module tb_tap;
       if (write) check(bus_log[log_mark].wdata == data, {what, ": bus write data"});
     end
   endtask
+
+  // Latest start of the first transfer after a release, as the interface
+  // specification gives it
+  function automatic realtime first_request_limit(realtime fall_at, realtime release_at);
+    realtime after_fall = fall_at + 12 * driver.tck_period;
+    realtime after_release = release_at + 8 * driver.tck_period;
+    return ((after_fall > after_release) ? after_fall : after_release) + 10 * CLK_PERIOD;
+  endfunction
+
+  // Transfers to the mailbox's address since log_mark
+  function automatic int unsigned transfers(int unsigned index, bit [19:0] offset,
+                                            int unsigned log_mark);
+    bit [19:0] addr = driver.full_address(index, offset);
+    int unsigned count = 0;
+    for (int unsigned n = log_mark; n < bus_log.size(); n++) if (bus_log[n].addr == addr) count++;
+    return count;
+  endfunction
 
   // Waits for the clk side to put the request on the bus
   task automatic wait_valid(string what);
@@ -550,6 +572,8 @@ module tb_tap;
     bit                       length_ok;
     int unsigned              log_mark;
     int unsigned              polls;
+    realtime                  fall_at;
+    realtime                  release_at;
 
     latency_min = SLOW_LATENCY;
     latency_max = SLOW_LATENCY;
@@ -560,6 +584,7 @@ module tb_tap;
     wait_valid("rst_n alone");
     wait_clk($urandom_range(0, SLOW_LATENCY - 10));
     rst_n = 1'b0;
+    fall_at = $realtime;
 
     driver.poll(index, 2, result, polls);
     check(!result.busy && result.error && result.lost && result.reset,
@@ -578,12 +603,19 @@ module tb_tap;
     latency_max = LATENCY_MAX;
     log_mark = bus_log.size();
     rst_n = 1'b1;
+    release_at = $realtime;
     driver.poll(other, 1, result, polls);
     check(!result.busy && !result.error && !result.reset && result.data == other_data,
           "request waiting in rst_n completes at release");
     check(driver.crc_matches(other, other_offset, result), "CRC of request after rst_n");
     expect_bus(log_mark, 1'b1, driver.full_address(other, other_offset), other_data,
                "first transfer after rst_n");
+    if (bus_log.size() > log_mark) begin
+      $display("RST_FIRST_REQUEST: long rst_n, %0.1f ns after the release",
+               bus_log[log_mark].at - release_at);
+      check(bus_log[log_mark].at <= first_request_limit(fall_at, release_at), $sformatf(
+            "first request %0.1f ns after a long rst_n", bus_log[log_mark].at - release_at));
+    end
     driver.close_all();
     check_access("after rst_n alone");
   endtask
@@ -594,6 +626,7 @@ module tb_tap;
     bit                [31:0] data = $urandom;
     sw_tap_mb_status_t        result;
     int unsigned              polls;
+    int unsigned              release_mark;
 
     latency_min = SLOW_LATENCY;
     latency_max = SLOW_LATENCY;
@@ -605,16 +638,236 @@ module tb_tap;
     rst_n = 1'b0;
     #($urandom_range(1, 30) * 1.0);
     rst_n = 1'b1;
+    release_mark = bus_log.size();
     driver.poll(index, 2, result, polls);
     check(!result.busy, "short rst_n pulse: no wait forever");
-    if (!result.lost) begin
-      check(driver.crc_matches(index, offset, result) && result.data == data,
-            "short rst_n pulse: repeated request is consistent");
-    end
+    check(result.lost && result.error, "short rst_n pulse: operation on the bus reported lost");
+    check(transfers(index, offset, release_mark) == 0,
+          "short rst_n pulse: lost operation not performed after the release");
     driver.close_all();
     latency_min = 1;
     latency_max = LATENCY_MAX;
     check_access("after short rst_n");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Short rst_n pulses against queued operations
+  // --------------------------------------------------------------------------
+
+  typedef struct {
+    int unsigned index;
+    bit [19:0]   offset;
+    bit [31:0]   data;
+  } queued_op_t;
+
+  // Node 0 ahead of BIST group 1, as in the network order
+  function automatic void reset_ops(int unsigned count, output queued_op_t ops[$]);
+    queued_op_t op;
+    ops.delete();
+    if (count > 1) begin
+      op = '{index: 1, offset: 20'h0_0100, data: 32'h0000_0100};
+      ops.push_back(op);
+    end
+    op = '{index: group_mailbox(GROUPS > 1 ? 1 : 0), offset: 20'h0_0010, data: 32'h0000_0200};
+    ops.push_back(op);
+  endfunction
+
+  task automatic rst_pulse_clk(int unsigned width);
+    rst_n = 1'b0;
+    repeat (width) @(posedge clk);
+    #($urandom_range(100, 12_000) * 1ps);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic issue_ops(const ref queued_op_t ops[$]);
+    sw_tap_mb_cmd_t cmd[] = new[MAILBOXES];
+    bit length_ok;
+    foreach (ops[n]) cmd[ops[n].index] = '{go: 1'b1, write: 1'b1, offset: ops[n].offset,
+                                            data: ops[n].data};
+    driver.issue(cmd, length_ok);
+  endtask
+
+  task automatic poll_ops(const ref queued_op_t ops[$], output sw_tap_mb_status_t status[]);
+    bit          length_ok;
+    bit          busy;
+    int unsigned polls = 0;
+    do begin
+      driver.capture(status, length_ok);
+      busy = 1'b0;
+      foreach (ops[n]) if (status[ops[n].index].busy) busy = 1'b1;
+      if (busy) driver.rti(4);
+      polls++;
+    end while (busy && polls < 100);
+    if (busy) driver.poll_timeouts++;
+  endtask
+
+  int unsigned ops_lost;
+  int unsigned ops_done;
+  realtime     first_request_max;
+  realtime     first_request_fall_max;
+
+  // A lost operation is not performed after the release that ended it, and
+  // every other one is performed once with its own result
+  task automatic check_op(queued_op_t op, sw_tap_mb_status_t result, int unsigned issue_mark,
+                          int unsigned release_mark, string what);
+    bit [19:0] addr = driver.full_address(op.index, op.offset);
+    check(!result.busy, {what, ": done"});
+    if (result.lost) begin
+      ops_lost++;
+      check(result.error && result.data == '0 && result.crc == '0, {what, ": lost with ERROR"});
+      check(transfers(op.index, op.offset, release_mark) == 0, {
+            what, ": lost operation not performed after the release"});
+      check(transfers(op.index, op.offset, issue_mark) <= 1, {what, ": performed at most once"});
+    end else begin
+      ops_done++;
+      check(transfers(op.index, op.offset, issue_mark) == 1, {what, ": performed once"});
+      check(result.data == op.data && driver.crc_matches(op.index, op.offset, result), {
+            what, ": own data and CRC"});
+      check(result.error == error_window(addr) && !result.reset, {what, ": status as answered"});
+    end
+  endtask
+
+  // rst_n falls position clk cycles after Update-DR and stays low for width
+  // cycles. A second pulse follows the first release after gap cycles when
+  // second_width is not zero.
+  task automatic rst_case(int unsigned count, int unsigned position, int unsigned width,
+                          int unsigned gap, int unsigned second_width, string what);
+    queued_op_t        ops         [$];
+    sw_tap_mb_status_t status      [];
+    int unsigned       issue_mark;
+    int unsigned       release_mark;
+    realtime           fall_at;
+    realtime           release_at;
+
+    reset_ops(count, ops);
+    issue_mark = bus_log.size();
+    issue_ops(ops);
+    fork
+      driver.rti(54);
+      begin
+        @(posedge tap.tck);
+        repeat (position) @(posedge clk);
+        #($urandom_range(100, 12_000) * 1ps);
+        fall_at = $realtime;
+        rst_pulse_clk(width);
+        release_mark = bus_log.size();
+        release_at = $realtime;
+        if (second_width != 0) begin
+          repeat (gap) @(posedge clk);
+          #($urandom_range(100, 12_000) * 1ps);
+          rst_pulse_clk(second_width);
+          release_mark = bus_log.size();
+        end
+      end
+    join
+    poll_ops(ops, status);
+
+    foreach (ops[n]) begin
+      check_op(ops[n], status[ops[n].index], issue_mark, release_mark, $sformatf(
+               "%s, mailbox %0d, rst_n at %0d for %0d", what, ops[n].index, position, width));
+    end
+    if (count > 1 && second_width == 0) begin
+      check(!(status[ops[0].index].lost && status[ops[1].index].lost), $sformatf(
+            "%s, rst_n at %0d for %0d: pending operation not lost", what, position, width));
+
+      // The pending operation is the first on the bus after the release
+      if (status[ops[0].index].lost && !status[ops[1].index].lost && bus_log.size() > release_mark)
+      begin
+        realtime delay = bus_log[release_mark].at - release_at;
+        realtime since_fall = bus_log[release_mark].at - fall_at;
+        if (delay > first_request_max) first_request_max = delay;
+        if (since_fall > first_request_fall_max) first_request_fall_max = since_fall;
+        check(bus_log[release_mark].at <= first_request_limit(fall_at, release_at), $sformatf(
+              "%s, rst_n at %0d for %0d: first request %0.1f ns after the release", what,
+              position, width, delay));
+      end
+    end
+  endtask
+
+  task automatic test_rst_sweep(int unsigned count);
+    int unsigned widths[5] = '{2, 3, 4, 5, 20};
+    string       label = (count > 1) ? "two operations" : "one operation";
+
+    latency_min = SWEEP_LATENCY;
+    latency_max = SWEEP_LATENCY;
+    ops_lost    = 0;
+    ops_done    = 0;
+    first_request_max = 0;
+    first_request_fall_max = 0;
+    for (int unsigned position = 0; position <= 48; position++) begin
+      foreach (widths[w]) begin
+        rst_case(count, position, widths[w], 0, 0, label);
+      end
+    end
+    $display("rst_n sweep, %s: %0d lost, %0d completed", label, ops_lost, ops_done);
+    if (count > 1)
+      $display("RST_FIRST_REQUEST: short rst_n, %0.1f ns after the release, %0.1f ns after the fall",
+               first_request_max, first_request_fall_max);
+    latency_min = 1;
+    latency_max = LATENCY_MAX;
+    driver.close_all();
+    check_access("after the rst_n sweep");
+  endtask
+
+  // A second pulse lands in each phase of the resynchronization
+  task automatic test_rst_twice();
+    latency_min = SWEEP_LATENCY;
+    latency_max = SWEEP_LATENCY;
+    ops_lost    = 0;
+    ops_done    = 0;
+    for (int unsigned position = 0; position <= 48; position += 4) begin
+      for (int unsigned gap = 0; gap <= 40; gap += 2) begin
+        rst_case(2, position, $urandom_range(2, 5), gap, $urandom_range(1, 3), "second rst_n");
+      end
+    end
+    $display("second rst_n: %0d lost, %0d completed", ops_lost, ops_done);
+    latency_min = 1;
+    latency_max = LATENCY_MAX;
+    driver.close_all();
+    check_access("after repeated rst_n");
+  endtask
+
+  // trst_n lands in each phase of the resynchronization, so no mailbox is
+  // left to read. The operation in progress must still stay off the bus.
+  task automatic test_rst_then_trst();
+    queued_op_t ops[$];
+
+    latency_min = SWEEP_LATENCY;
+    latency_max = SWEEP_LATENCY;
+    for (int unsigned position = 0; position <= 48; position += 6) begin
+      for (int unsigned gap = 0; gap <= 60; gap += 3) begin
+        int unsigned issue_mark;
+        int unsigned release_mark;
+        string       what = $sformatf("trst_n %0d after rst_n at %0d", gap, position);
+
+        reset_ops(2, ops);
+        issue_mark = bus_log.size();
+        issue_ops(ops);
+        fork
+          driver.rti(54);
+          begin
+            @(posedge tap.tck);
+            repeat (position) @(posedge clk);
+            #($urandom_range(100, 12_000) * 1ps);
+            rst_pulse_clk($urandom_range(2, 5));
+            release_mark = bus_log.size();
+            repeat (gap) @(posedge clk);
+            #($urandom_range(100, 12_000) * 1ps);
+            driver.trst_reset($urandom_range(2, 200) * 1.0);
+          end
+        join
+        wait_clk(100);
+
+        check(transfers(ops[0].index, ops[0].offset, release_mark) == 0, {
+              what, ": first operation not performed after the release"});
+        check(transfers(ops[1].index, ops[1].offset, issue_mark) <= 1, {
+              what, ": second operation performed at most once"});
+        check_after_tap_reset(what);
+      end
+    end
+    latency_min = 1;
+    latency_max = LATENCY_MAX;
+    check_access("after rst_n and trst_n");
   endtask
 
   task automatic test_both_mid();
@@ -715,6 +968,14 @@ module tb_tap;
     test_rst_mid();
     $display("%0t rst pulse", $realtime);
     test_rst_pulse();
+    $display("%0t rst sweep, two operations", $realtime);
+    test_rst_sweep(2);
+    $display("%0t rst sweep, one operation", $realtime);
+    test_rst_sweep(1);
+    $display("%0t rst twice", $realtime);
+    test_rst_twice();
+    $display("%0t rst then trst", $realtime);
+    test_rst_then_trst();
     $display("%0t both mid", $realtime);
     test_both_mid();
     $display("%0t tms reset mid", $realtime);
@@ -740,8 +1001,13 @@ module tb_tap;
     latency_max = LATENCY_MAX;
     driver      = new(tap, NODES, GROUPS);
     driver.start();
-    #(100.0);
+
+    // A real falling edge of trst_n as well, so that a run that starts at X
+    // leaves no TAP flop unknown
+    #1 tap.trst_n = 1'b0;
+    #(99.0);
     rst_n = 1'b1;
+    tap.trst_n = 1'b1;
 
     check(sw_tap_driver::crc8(20'h1_0004, 32'h1234_5678) == 8'h2A, "CRC-8 reference vector");
     run_suite(50.0);

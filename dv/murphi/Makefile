@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : Murphi models of the frame and capture protocol
+# Makefile : Murphi models of the protocols
 # ============================================================================
 
 SHELL         := /bin/bash
@@ -17,12 +17,16 @@ RUN_LIMIT    ?= 300
 # ----------------------------------------------------------------------------
 
 # The capture window model is checked at both tree depths. The small build's
-# copy differs only in T_L, and its generation is checked below.
-RUNS := frame_link capture_window_large capture_window_small
+# copy differs only in T_L, and its generation is checked below. The TAP
+# crossing model is checked once with repeated rst_n pulses and once with
+# trst_n and Test-Logic-Reset against a single rst_n pulse.
+RUNS := frame_link capture_window_large capture_window_small tap_resync_rst tap_resync_trst
 
 SOURCE_frame_link           := sw_frame_link.m
 SOURCE_capture_window_large := sw_capture_window.m
 SOURCE_capture_window_small := $(MURPHI_BUILD)/sw_capture_window_small.m
+SOURCE_tap_resync_rst       := sw_tap_resync.m
+SOURCE_tap_resync_trst      := $(MURPHI_BUILD)/sw_tap_resync_trst.m
 
 .PHONY: all check-tool clean
 .DELETE_ON_ERROR:
@@ -41,6 +45,11 @@ $(MURPHI_BUILD)/sw_capture_window_small.m: sw_capture_window.m | $(MURPHI_BUILD)
 	sed -e 's/^  T_L         : 3;/  T_L         : 2;/' $< > $@
 	grep -q '^  T_L         : 2;' $@
 
+$(MURPHI_BUILD)/sw_tap_resync_trst.m: sw_tap_resync.m | $(MURPHI_BUILD)
+	sed -e 's/^  RESETS : 3;/  RESETS : 1;/' -e 's/^  TRSTS  : 0;/  TRSTS  : 1;/' \
+	  -e 's/^  TLRS   : 0;/  TLRS   : 1;/' $< > $@
+	grep -q '^  RESETS : 1;' $@ && grep -q '^  TRSTS  : 1;' $@ && grep -q '^  TLRS   : 1;' $@
+
 # ----------------------------------------------------------------------------
 # Generate, compile and run
 # ----------------------------------------------------------------------------
@@ -51,6 +60,8 @@ $(MURPHI_BUILD)/%.c: check-tool | $(MURPHI_BUILD)
 $(MURPHI_BUILD)/capture_window_small.c: $(MURPHI_BUILD)/sw_capture_window_small.m
 $(MURPHI_BUILD)/frame_link.c: sw_frame_link.m
 $(MURPHI_BUILD)/capture_window_large.c: sw_capture_window.m
+$(MURPHI_BUILD)/tap_resync_rst.c: sw_tap_resync.m
+$(MURPHI_BUILD)/tap_resync_trst.c: $(MURPHI_BUILD)/sw_tap_resync_trst.m
 
 $(MURPHI_BUILD)/%.bin: $(MURPHI_BUILD)/%.c
 	$(CC) $(CFLAGS) -o $@ $< -lpthread

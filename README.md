@@ -103,7 +103,7 @@ build. The top module is `sw_psn`.
 | `doc/design_review.rst`   | Review findings, fixes and covering tests       |
 | `doc/test_plan.rst`       | Features, tests, cover points and coverage      |
 | `doc/synthesis.rst`       | Constraints, macros and synthesis results       |
-| `dv/murphi/README.rst`    | Model checking of the frame link and capture window |
+| `dv/murphi/README.rst`    | Model checking of the frame link, capture window and TAP crossing |
 | `formal/README.rst`       | Formal proofs                                   |
 | `dv/mutants/README.rst`   | Mutant table and results                        |
 | `include/sw_regs.h`       | Register header for software                    |
@@ -149,7 +149,7 @@ behind each step, and their versions, are listed in `tools/README.rst`.
 | `make bira-rate`  | Redundancy analysis repair rate over 2,400 random maps     | no    |
 | `make mem-campaign` | Memory repair rate over random fault maps at the top level, small build | no |
 | `make infield-campaign` | Transparent and destructive March tests over the same random contents and fault maps, small build (`INFIELD_MAPS`, default 400) | no |
-| `make model`      | Murphi models of the frame link and capture window         | no    |
+| `make model`      | Murphi models of the frame link, capture window and TAP crossing | no    |
 | `make coverage`   | Line and branch coverage in Verilator, and cover points    | yes   |
 | `make formal`     | Proofs of framer relock, slot bit accounting in every mode and node mode lockstep | yes |
 | `make synth`      | Full-size synthesis of both builds at the slow corner      | no    |

@@ -1212,3 +1212,75 @@ at once. In the test phase the sequencer sets a wind-up flag instead. At the
 end of the element in progress the position advance then goes to the
 restore element where the boundary state differs from D0, or ends the test
 phase, and the group records ABORTED once the last request is done.
+
+13 TAP Crossing
+===============
+
+Mailbox operations cross from ``tck`` to ``clk`` in ``sw_tap_cfg``, whose
+``clk`` side is ``sw_tap_xfer``. The TAP holds one request at a time in
+``req`` with ``xfer_write``, ``xfer_addr`` and ``xfer_data``, which stay
+stable while ``req`` is high. ``sw_tap_xfer`` takes the request in
+XFER_IDLE, issues it in XFER_BUS, stores the result and its CRC in
+XFER_CHECK and raises ``ack`` in XFER_ACK until ``req`` falls. The result
+registers and the request bundle have no reset, so a reset in the other
+domain cannot change them while they are sampled. Every control bit crosses
+through a two-flop ``sw_sync``. The table lists the crossing signals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - Meaning
+   * - ``req``
+     - TAP
+     - Request of the mailbox in ``current``
+   * - ``tap_alive``
+     - TAP
+     - TAP outside Test-Logic-Reset, low from ``trst_n``
+   * - ``rst_pending``
+     - TAP
+     - Set asynchronously by ``rst_n``, cleared by the TAP
+   * - ``ack``
+     - ``clk`` side
+     - Result valid for the request
+   * - ``idle``
+     - ``clk`` side
+     - XFER_IDLE, no request in hand
+   * - ``alive``
+     - ``clk`` side
+     - ``clk`` domain out of reset (RESET status)
+   * - ``ready``
+     - ``clk`` side
+     - Requests may be taken
+
+A reset in one domain leaves the other side's synchronizers holding values
+from before it, and a level alone cannot tell one request from the next.
+Two flags carry each reset across instead. ``rst_pending`` is a ``tck``
+flop with ``rst_n`` as its asynchronous set, so any ``rst_n`` pulse sets
+it, with or without a running clock. The TAP ends its request as lost when
+the synchronized flag is high, clears the flag once ``req`` is low, and
+starts no request within four ``tck`` edges of a clear or of
+Test-Logic-Reset, so that its synchronizers hold samples from after it.
+
+``ready`` is reset by ``rst_n`` and by ``tap_alive`` through
+``u_ready_rst_sync``. It falls at once with ``rst_n`` or ``trst_n``, and at
+the first ``tck`` edge in Test-Logic-Reset, and its reset is released two
+``clk`` edges after both are high. It rises in XFER_IDLE once the TAP's
+``req`` is seen low, ``tap_alive`` high and ``rst_pending`` clear, and
+XFER_IDLE takes a request only while it is high. A request from before
+either reset therefore cannot be taken afterwards, and ``ack`` always
+belongs to the request in hand. The TAP starts a request only with
+``ready``, ``idle`` and ``alive`` seen high and ``ack`` and ``rst_pending``
+seen low. Normal operation keeps ``ready`` high and the flag clear, so it
+keeps the timing of section 14.7 of the interface specification.
+
+Two asynchronous paths cross domains here, ``rst_n`` to the set of
+``rst_pending`` and ``tap_alive`` to the reset of ``u_ready_rst_sync``.
+Neither can be timed against the clock of the flop that it reaches.
+``rst_pending`` is read only through ``u_sync_clk``, and
+``u_ready_rst_sync`` is a release synchronizer.
+
+A Murphi model of this handshake runs under ``make model`` with both
+clocks at any ratio and both resets at any time (Soapwort-PSN Protocol
+Models, section 1).

@@ -1721,24 +1721,38 @@ including a reset that arrives during a handshake.
      - Outcome
    * - ``trst_n`` asserted, or Test-Logic-Reset reached by TMS
      - IDCODE selected, every SIB closed, every mailbox cleared (not busy, no
-       result). An operation whose request has reached the ``clk`` side is
-       completed on the bus and its result is dropped. The request can still
-       be taken up to 3 ``clk`` cycles after the reset.
+       result). An operation whose request the ``clk`` side has taken is
+       completed on the bus and its result is dropped. No request is taken
+       after the reset, or after the first rising edge of ``tck`` in
+       Test-Logic-Reset reached by TMS.
    * - ``rst_n`` asserted
      - The configuration bus request is withdrawn. The operation in progress
        ends with ERROR and LOST set and BUSY clear. Whether a write took
-       effect before the reset is not defined. Pending operations stay BUSY
-       with RESET set and start when ``rst_n`` is released.
+       effect before the reset is not defined, but the operation is never
+       performed after the release. Pending operations stay BUSY, with RESET
+       set while the ``clk`` domain is in reset, and are performed after the
+       release, lowest SIB first, each with its own result and CRC.
    * - Both asserted
      - Both of the above. No operation survives.
+
+The TAP sees every ``rst_n`` assertion, however short, and ends the
+operation in progress as lost within 4 ``tck`` cycles of ``rst_n`` falling.
+An operation that the TAP starts in those cycles, before it has seen the
+reset, counts as in progress. An operation whose result had already been
+returned to the TAP when ``rst_n`` fell can complete normally instead.
 
 While the ``clk`` domain is in reset no operation is issued on the bus, and
 while the TAP is in Test-Logic-Reset the ``clk`` side accepts no request. No
 handshake waits for a domain that is in reset. RESET appears in the capture
 within 4 ``tck`` cycles of ``rst_n`` falling and clears within 4 ``tck``
-cycles of the ``clk`` domain leaving reset (``clk`` edge 2 of section 11). A
-``rst_n`` pulse too short to be seen by the TAP can cause the operation in progress to be performed again after the release,
-which returns a normal result.
+cycles of the ``clk`` domain leaving reset (``clk`` edge 2 of section 11).
+
+After a release the ``clk`` side takes no request until the TAP has
+answered that reset. The first operation after a release reaches the
+configuration bus at most 10 ``clk`` cycles after the later of two times,
+12 ``tck`` cycles after ``rst_n`` falls and 8 ``tck`` cycles after the
+``clk`` domain leaves reset. The Run-Test/Idle cycles of section 14.7 apply
+to normal operation only.
 
 The TAP side leaves reset through its release synchronizer, so TMS is
 ignored at the first two rising edges of ``tck`` after ``trst_n`` rises and

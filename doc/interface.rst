@@ -1697,7 +1697,7 @@ The status field of the capture is listed below. Its unlisted bits are zero.
      - The ``clk`` domain is in reset now
    * - 9
      - LOST
-     - The operation met a ``rst_n`` assertion (14.7)
+     - The operation met a ``rst_n`` assertion (14.8)
 
 While BUSY is set, ERROR, CRC, LOST and the result data capture as zero. RESET
 always shows the present state. After a completed write the result data is the

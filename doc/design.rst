@@ -282,8 +282,7 @@ Without a bound, held adoptions could follow one another with no idle beat
 and no hunting beat, each adding two entries. The framer therefore adopts at
 a failed provisional verdict, held frame or frame in flight, only while the
 line is settled. The line is settled when its occupancy is at most
-WINDOW_BEATS and no adopted record waits in the output stage
-(``adopt_pending``). Otherwise the framer hunts as if nothing were held. A
+WINDOW_BEATS and no ADOPT descriptor waits in the line. Otherwise the framer hunts as if nothing were held. A
 second tracker inside a frame runs that frame to its end without a record,
 and one that waits at a held frame's boundary hunts on from that beat
 (``cmd_hunt``), under the HUNT rules against the unchanged reference frame.
@@ -293,8 +292,7 @@ The bound follows from the gate. Every stall starts from a settled line, so
 the occupancy is at most WINDOW_BEATS + 2, which is four entries on the
 32-bit bus and ten on the 8-bit bus. The line depth is the next power of two
 above that, as before, because the pointers wrap. ``a_line_gated`` checks the
-bound, ``a_line_room`` the depth and ``a_adopt_desc_free`` that an ADOPT
-record is never overwritten. The ``framer_stress`` unit runs (``make test``)
+bound and ``a_line_room`` the depth. The ``framer_stress`` unit runs (``make test``)
 repeat held adoptions with no idle beat on both builds and pass with the gate.
 The unit testbench's reference model decides each adoption from the count
 of owed cycles of the interface specification (section 6.4), fed with the
@@ -302,6 +300,38 @@ fate of every beat and every idle cycle, and knows nothing of the line. The
 framer unit runs thereby check that the gate, taken from the line's
 occupancy, agrees with that count. Only simulation backs this agreement,
 and no proof covers it.
+
+The descriptors of ADOPT records wait in a queue of two entries
+(``adopt_desc_q``) in the order in which the records were made, which is the
+order in which their entries leave the line. A CUT record takes no entry,
+because its line entry holds its SEQ. A descriptor stays in the queue until
+``out`` carries its record, and a record that leaves the line in that cycle
+reads the entry behind it. The bank of every waiting descriptor is in use.
+Two ADOPT records wait together when a held frame is adopted and the frame
+behind it, whose sync word began inside the failed frame, is adopted and
+passes. That frame ends at least WORD_BEATS + 1 beats after the failed
+frame's last beat, so with the 5-beat frame of ``held_adopt_rounds`` on the
+32-bit bus its record is made four beats after the held frame's record.
+
+A third ADOPT record cannot wait for the following reasons:
+
+* A held or in-frame adoption at a provisional verdict is made only while
+  the queue is empty.
+* After each failed provisional frame at most one further frame is adopted,
+  because every frame adopted after that verdict ends after the failed
+  frame, and the framer then hunts or stays in LOCKED from beats that
+  follow the failed frame.
+* An ADOPT record that follows another one without a gated adoption
+  therefore needs another failed provisional frame that starts after the
+  earlier adopted frame. It is made at least 4 x WORD_BEATS + 1 beats after
+  the earlier record, which is more than the WINDOW_BEATS + 2 entries that
+  the line holds, so the earlier record has left the line. Only one record
+  that has left the line waits in the output stage at a time.
+
+``a_adopt_desc_free`` checks that the queue has room for every record made,
+and ``a_adopt_desc_held`` that every ADOPT record that leaves finds its
+descriptor. The argument rests on the bound of ``a_line_gated``, which only
+simulation backs.
 
 3.2 Sequencer queues
 --------------------

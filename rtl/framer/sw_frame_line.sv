@@ -23,8 +23,7 @@ module sw_frame_line #(
     input  fdesc_t                 record_desc,
     output fstream_t               out,
     output logic                   out_bank,
-    output logic                   adopt_pending,
-    output logic                   adopt_bank,
+    output logic     [        1:0] adopt_banks,
     output logic                   settled
 );
 
@@ -34,6 +33,14 @@ module sw_frame_line #(
   localparam int unsigned DEPTH = (WINDOW_BEATS < 4) ? 8 : 2 * WINDOW_BEATS;
   localparam int unsigned PTR_W = $clog2(DEPTH);
 
+  // ADOPT records in the line and the output stage at once. A held adoption
+  // is made only while none waits, and the frame adopted behind it ends at
+  // least WORD_BEATS + 1 beats later. Any later ADOPT record needs another
+  // failed provisional frame after that frame, which takes it more than
+  // WINDOW_BEATS + 2 entries behind.
+  localparam int unsigned ADOPT_DEPTH = 2;
+  localparam int unsigned ADOPT_W = $clog2(ADOPT_DEPTH + 1);
+
   // --------------------------------------------------------------------------
   // Delay line
   // --------------------------------------------------------------------------
@@ -42,29 +49,32 @@ module sw_frame_line #(
   // become the sync and header of a frame and are held back. Older beats
   // leave in order, as output beats or as gaps.
 
-  fentry_t             line_q          [DEPTH];
-  logic    [PTR_W-1:0] wr_q;
-  logic    [DEPTH-1:0] rd_q;
-  logic    [DEPTH-1:0] rd_behind;
-  logic    [DEPTH-1:0] rd_third;
-  logic    [DEPTH-1:0] rd_d;
-  logic    [      1:0] advance;
-  logic    [  PTR_W:0] occupancy_q;
-  logic    [  PTR_W:0] occupancy_d;
-  logic    [DEPTH-1:0] gap;
-  fentry_t             head;
-  fentry_t             behind;
-  fentry_t             third;
-  fentry_t             sel;
-  logic                head_free;
-  logic                behind_free;
-  logic                third_free;
-  logic                skip;
-  logic                skip_two;
-  logic                pop;
-  fdesc_t              desc_q;
-  fdesc_t              adopt_desc_q;
-  logic                adopt_pending_q;
+  fentry_t               line_q        [      DEPTH];
+  logic    [  PTR_W-1:0] wr_q;
+  logic    [  DEPTH-1:0] rd_q;
+  logic    [  DEPTH-1:0] rd_behind;
+  logic    [  DEPTH-1:0] rd_third;
+  logic    [  DEPTH-1:0] rd_d;
+  logic    [        1:0] advance;
+  logic    [    PTR_W:0] occupancy_q;
+  logic    [    PTR_W:0] occupancy_d;
+  logic    [  DEPTH-1:0] gap;
+  fentry_t               head;
+  fentry_t               behind;
+  fentry_t               third;
+  fentry_t               sel;
+  logic                  head_free;
+  logic                  behind_free;
+  logic                  third_free;
+  logic                  skip;
+  logic                  skip_two;
+  logic                  pop;
+  fdesc_t                desc_q;
+  fdesc_t                adopt_desc_q  [ADOPT_DEPTH];
+  logic    [ADOPT_W-1:0] adopt_count_q;
+  logic                  adopt_leave;
+  fdesc_t                adopt_next;
+  logic                  adopt_pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,7 +213,7 @@ module sw_frame_line #(
       out_d.vrd_cut    = vrd_cut_q;
     end else if (record_after_q) begin
       out_d.desc_valid = 1'b1;
-      out_d.desc       = adopt_desc_q;
+      out_d.desc       = adopt_next;
       out_d.vrd_valid  = 1'b1;
       out_d.vrd_crc_ok = 1'b1;
     end
@@ -226,7 +236,7 @@ module sw_frame_line #(
         record_after_d = sel.adopt_rec;
       end else if (sel.adopt_rec) begin
         out_d.desc_valid = 1'b1;
-        out_d.desc       = adopt_desc_q;
+        out_d.desc       = adopt_next;
         out_d.vrd_valid  = 1'b1;
         out_d.vrd_crc_ok = 1'b1;
       end else if (sel.cut) begin
@@ -262,30 +272,54 @@ module sw_frame_line #(
     end
   end
 
-  // Descriptors wait here for their sof beat or adopted record
+  // --------------------------------------------------------------------------
+  // Descriptors
+  // --------------------------------------------------------------------------
+
+  // Delivered descriptors wait for their sof beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) desc_q <= '0;
+    else if (deliver) desc_q <= deliver_desc;
+  end
+
+  // ADOPT records leave the line in the order they were made, so their
+  // descriptors queue in that order. The head stays until out carries it,
+  // and a record that leaves the line in that cycle reads the entry behind.
+  assign adopt_leave = out_q.desc_valid && out_q.desc.adopt;
+  assign adopt_next  = adopt_desc_q[adopt_leave];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_q          <= '0;
-      adopt_desc_q    <= '0;
-      adopt_pending_q <= 1'b0;
+      for (int e = 0; e < ADOPT_DEPTH; e++) adopt_desc_q[e] <= '0;
+      adopt_count_q <= '0;
     end else begin
-      if (deliver) desc_q <= deliver_desc;
-      if (record) begin
-        adopt_desc_q    <= record_desc;
-        adopt_pending_q <= 1'b1;
-      end else if (out_q.desc_valid && out_q.desc.adopt) begin
-        adopt_pending_q <= 1'b0;
+      if (adopt_leave) begin
+        for (int e = 0; e + 1 < ADOPT_DEPTH; e++) adopt_desc_q[e] <= adopt_desc_q[e+1];
       end
+      if (record) begin
+        for (int e = 0; e < ADOPT_DEPTH; e++) begin
+          if (ADOPT_W'(e) == adopt_count_q - ADOPT_W'(adopt_leave)) adopt_desc_q[e] <= record_desc;
+        end
+      end
+      adopt_count_q <= adopt_count_q + ADOPT_W'(record) - ADOPT_W'(adopt_leave);
     end
   end
 
-  assign out           = out_q;
-  assign out_bank      = out_bank_q;
-  assign adopt_pending = adopt_pending_q;
-  assign adopt_bank    = adopt_desc_q.bank;
+  assign adopt_pending = (adopt_count_q != '0);
+
+  // Banks named by waiting ADOPT records
+  always_comb begin
+    adopt_banks = '0;
+    for (int e = 0; e < ADOPT_DEPTH; e++) begin
+      if (ADOPT_W'(e) < adopt_count_q) adopt_banks[adopt_desc_q[e].bank] = 1'b1;
+    end
+  end
+
+  assign out      = out_q;
+  assign out_bank = out_bank_q;
 
   // No stall of an earlier adopted record is left to make up
-  assign settled       = (occupancy_q <= (PTR_W + 1)'(WINDOW_BEATS)) && !adopt_pending_q;
+  assign settled  = (occupancy_q <= (PTR_W + 1)'(WINDOW_BEATS)) && !adopt_pending;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -327,7 +361,11 @@ module sw_frame_line #(
   a_desc_free :
   assert property (@(posedge clk) disable iff (!rst_n) deliver |-> !chk_desc_busy_q);
   a_adopt_desc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) record |-> !adopt_pending_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record |-> adopt_count_q < ADOPT_W'(ADOPT_DEPTH));
+  a_adopt_desc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_d.desc_valid && out_d.desc.adopt |-> adopt_count_q > ADOPT_W'(adopt_leave));
   a_sof_is_sync :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_q.beat && out_q.sof |-> !chk_in_frame_q && out_q.kind == SW_KIND_SYNC && out_q.desc_valid);

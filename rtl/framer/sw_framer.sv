@@ -588,8 +588,7 @@ module sw_framer #(
   fentry_t               push_entry;
   logic    [FRESH_W-1:0] pending_d;
   logic                  out_bank;
-  logic                  adopt_pending;
-  logic                  adopt_bank;
+  logic    [        1:0] adopt_banks;
   fdesc_t                deliver_desc;
 
   always_comb begin
@@ -642,20 +641,19 @@ module sw_framer #(
       .fdesc_t  (fdesc_t),
       .fentry_t (fentry_t)
   ) u_line (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push         (s3_valid || cut_record),
-      .push_entry   (push_entry),
-      .pending      (pending_q),
-      .deliver      (deliver_accept),
-      .deliver_desc (deliver_desc),
-      .record       (adopt_record),
-      .record_desc  (record_desc),
-      .out          (out),
-      .out_bank     (out_bank),
-      .adopt_pending(adopt_pending),
-      .adopt_bank   (adopt_bank),
-      .settled      (line_settled)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (s3_valid || cut_record),
+      .push_entry  (push_entry),
+      .pending     (pending_q),
+      .deliver     (deliver_accept),
+      .deliver_desc(deliver_desc),
+      .record      (adopt_record),
+      .record_desc (record_desc),
+      .out         (out),
+      .out_bank    (out_bank),
+      .adopt_banks (adopt_banks),
+      .settled     (line_settled)
   );
 
   // --------------------------------------------------------------------------
@@ -682,7 +680,7 @@ module sw_framer #(
                   (trk_in_frame[0] && (trk_frame_desc[0].bank == 1'(b))) ||
                   (trk_in_frame[1] && (trk_frame_desc[1].bank == 1'(b))) ||
                   (held_q && (s_frame_desc.bank == 1'(b))) ||
-                  (adopt_pending && (adopt_bank == 1'(b)));
+                  adopt_banks[b];
     end
   end
 

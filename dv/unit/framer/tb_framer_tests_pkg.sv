@@ -394,9 +394,12 @@ package tb_framer_tests_pkg;
   // last beat (SAME), or two beats after the header of frame 10, which is
   // hit so that the second tracker's boundary check fails (BOUNDARY_FAIL).
   // In PROV_PASS frame 9 is a real provisional frame whose payload ends with
-  // a whole frame of COUNT zero.
+  // a whole frame of COUNT zero. EARLY_SHORT is EARLY with a short frame 10,
+  // so its ADOPT record follows the held frame's while that one still waits
+  // in the framer's output stage.
   typedef enum int {
     HELD_EARLY,
+    HELD_EARLY_SHORT,
     HELD_SAME,
     HELD_PROV_PASS,
     HELD_BOUNDARY_FAIL
@@ -404,10 +407,12 @@ package tb_framer_tests_pkg;
 
   class sc_held_frame extends scenario;
     held_e kind;
+    int    short_count;
 
-    function new(string test_name, int unsigned seed, held_e held_kind);
+    function new(string test_name, int unsigned seed, held_e held_kind, int count = 0);
       super.new(test_name, seed);
-      kind = held_kind;
+      kind        = held_kind;
+      short_count = count;
     endfunction
 
     virtual function void build();
@@ -432,14 +437,20 @@ package tb_framer_tests_pkg;
         hit    = make(8, 1'b1, 1'b1, 1'b0, 10);
         length = hit.length();
         case (kind)
-          HELD_EARLY: end_pos = 2 * length;
-          HELD_SAME:  end_pos = 2 * length - 1;
-          default:    end_pos = 2 * length + WINDOW_BEATS + 1;
+          HELD_EARLY, HELD_EARLY_SHORT: end_pos = 2 * length;
+          HELD_SAME:                    end_pos = 2 * length - 1;
+          default:                      end_pos = 2 * length + WINDOW_BEATS + 1;
         endcase
         plant_ending(hit, end_pos, 8'd9, 1'b1, 1'b0);
         s.add_frame(hit, r);
         frames.push_back(hit);
-        add_run(9, 10, 10);
+        if (kind == HELD_EARLY_SHORT) begin
+          void'(add(9, 1'b1, 1'b1, 1'b0, 10));
+          void'(add(10, 1'b1, 1'b1, 1'b0, short_count));
+          add_run(11, 8, 10);
+        end else begin
+          add_run(9, 10, 10);
+        end
         next = by_seq(10);
         if (kind == HELD_BOUNDARY_FAIL) s.flip(next.start + WORD_BEATS, 3);
       end
@@ -450,7 +461,7 @@ package tb_framer_tests_pkg;
       int adopted;
       sb.expect_no_record(8);
       case (kind)
-        HELD_EARLY: begin
+        HELD_EARLY, HELD_EARLY_SHORT: begin
           // Frame 10's sync word went out as the failed frame's last beat
           sb.expect_record(9, 1, 1, 1);
           sb.expect_record(10, 1, 1, 0);
@@ -475,9 +486,10 @@ package tb_framer_tests_pkg;
       endcase
       adopted = 0;
       foreach (sb.got.records[i]) adopted += sb.got.records[i].adopt;
-      if (adopted != ((kind == HELD_EARLY) ? 2 : (kind == HELD_SAME) ? 1 : 0))
+      if (adopted != ((kind inside {HELD_EARLY, HELD_EARLY_SHORT}) ? 2 :
+                      (kind == HELD_SAME) ? 1 : 0))
         sb.error($sformatf("%0d adopted records", adopted));
-      if (kind == HELD_EARLY) begin
+      if (kind inside {HELD_EARLY, HELD_EARLY_SHORT}) begin
         sb.expect_unmatched(9, 0);
         sb.expect_unmatched(10, 1);
       end

@@ -71,6 +71,14 @@ The table lists the timing exceptions and their reasons.
        the two domains are unrelated, so their latency is left out.
    * - False path for hold on the same two buses
      - Each bus holds still from its load until the far side has taken it.
+   * - False path from ``clk`` to ``rst_pending`` and from ``tck`` to the
+       flops of ``u_xfer/u_ready_rst_sync``
+     - ``rst_n`` sets the ``tck`` flag ``rst_pending`` asynchronously, and the
+       flag is read only through ``u_sync_clk``. ``tap_alive`` resets the
+       ``clk`` release synchronizer ``u_ready_rst_sync``, which retimes its
+       own release. Recovery and removal at either flop have no fixed phase
+       to the launching clock. The ``clk`` reset into ``u_ready_rst_sync``
+       stays timed.
    * - False path from ``rst_n`` and ``trst_n``, at every step, chip top only
      - The ports reach only the release synchronizers, whose assertion is
        asynchronous and whose release is retimed to the domain clock. A unit
@@ -83,7 +91,8 @@ The table lists the timing exceptions and their reasons.
 
 No other path runs between ``clk`` and ``tck``. The reset synchronizers of
 the chip top take their inputs from the reset ports and have no path from
-the other clock. The two clocks are not declared asynchronous, because in
+the other clock. The two reset crossings of the TAP are the only asynchronous
+pins that a register of the other clock reaches. The two clocks are not declared asynchronous, because in
 the layout's timer a clock group outranks a maximum delay and would leave
 the data buses unbounded. That timer has no data-path-only delay, so the
 bounds are given with ``-ignore_clock_latency``.

@@ -63,6 +63,18 @@ if {$has_tck} {
   # so there is no hold check across the crossing.
   set_false_path -hold -from $request_bus -to $command_regs
   set_false_path -hold -from $result_bus -to $mailbox_regs
+
+  # Two resets cross the domains asynchronously. rst_n sets the tck flag
+  # rst_pending at any time, and the TAP reads the flag only through
+  # u_sync_clk. tap_alive resets the clk release synchronizer
+  # u_ready_rst_sync, which retimes its own release. Recovery and removal at
+  # either flop have no fixed phase to the other clock, so both are cut. The
+  # clk reset into u_ready_rst_sync stays timed.
+  set rst_flag   [sw_tap_cells {rst_pending*}]
+  set ready_sync [sw_tap_cells {u_xfer/u_ready_rst_sync/*}]
+
+  set_false_path -from [get_clocks clk] -to $rst_flag
+  set_false_path -from [get_clocks tck] -to $ready_sync
 }
 
 # ----------------------------------------------------------------------------

@@ -53,9 +53,15 @@ and keep the repair image in fuses.
   only for frames that passed their CRC.
 - Egress frames with response bits in owned positions, the ingress bits
   elsewhere, a status header that reports every frame verdict and capture
-  outcome exactly once, and a new CRC-32C.
+  outcome exactly once, and a new CRC-32C. A record that no mirrored frame
+  carries (pins given up at a partial sync word or header, a second
+  adoption after one false frame) leaves in a record frame of its own, so
+  the record queue never grows without bound.
 - APB4 register port and an IEEE 1149.1 TAP whose segment-insertion bits reach
-  every node, every BIST group window and the global registers.
+  every node, every BIST group window and the global registers. The mailbox
+  handshake to the main clock is resynchronized after every `rst_n`, so an
+  operation reported lost is never performed afterwards and every result
+  reaches its own mailbox.
 - An in-system source, an AXI4 read manager that fetches frames from memory,
   checks their header and CRC, refetches failing frames and feeds the framer,
   taking over the input only while no pin frame is in progress. Pins that
@@ -203,11 +209,11 @@ merge had set its line number back, and commit bb0233e mends it.
 | Small build synthesis at the slow corner, commit 8978b1d | 263,244 cells, 49,132 flops, 18 SRAM macros, worst `clk` setup slack 0.620 ns, no failing endpoint (4.701 ns without wires), `tck` 9.754 ns | 0 ns or more | `make synth-small` |
 | Large build synthesis at the slow corner, commit 8978b1d | 2,588,152 cells, 451,275 flops, 18 SRAM macros, worst `clk` setup slack 0.536 ns, no failing endpoint (4.687 ns without wires), `tck` 9.751 ns | 0 ns or more | `make synth-large` |
 | Scan node cells, large build (48 nodes) | 2,218,519 on commit 8978b1d with scan compression and the X-masks held in the nodes, from 2,075,978 in release 1.0 (6.9 % more) | at most 10 % more | `make synth-large` |
-| BIST group cells with the transparent test, commit 8978b1d | small build 21,622 for two groups, 16.0 % more than 18,636 on 75dc222 (missed, known issue 61); large build 111,408 for eight groups, 12.9 % more than 98,659 on ec4fda9 | at most 15 % more | `make synth-small`, `make synth-large` |
+| BIST group cells with the transparent test, commit 8978b1d | small build 21,622 for two groups, 16.0 % more than 18,636 on 75dc222 (missed, known issue 59); large build 111,408 for eight groups, 12.9 % more than 98,659 on ec4fda9 | at most 15 % more | `make synth-small`, `make synth-large` |
 | Slot scheduler alone, large build, X-masks in the nodes, commit 9b0cd26 | 28,765 cells, 4,947 flops, 2,988 port bits, from 55,517 cells, 11,046 flops and 9,087 port bits on ec4fda9 | | `make synth-unit` |
 | Transparent run of a 512 x 8 memory under the reset program, one background, large build | prediction 20,480 cycles, test 53,248 cycles, as the specification gives | exact | `make test` (`transparent_cycles large`) |
 | In-field campaign, small build, 400 maps (300 with faults, 100 fault-free), March C- with one random background, commit 8978b1d | transparent run fails 300 of 300 faulty maps (100 %), destructive run 300 of 300, no fault-free memory fails or loses a word | no target, figure only | `make infield-campaign` |
-| RTL line and branch coverage, both builds merged | 97.5 % of lines, 97.7 % of branches after exclusions, 71 of 72 cover points hit (every transparent result, abort point and hold wait among them) and `c_compress_masked_x` listed as unreachable in two states (known issue 43), on every small-build top-level run, four large-build runs and `bist_example` (the runs left out are listed with their reason in `dv/coverage/not_run`) | 90 % each, every cover point | `make coverage` |
+| RTL line and branch coverage, both builds merged | 97.5 % of lines, 97.7 % of branches after exclusions, 71 of 72 cover points hit (every transparent result, abort point and hold wait among them) and `c_compress_masked_x` listed as unreachable in two states (known issue 41), on every small-build top-level run, four large-build runs and `bist_example` (the runs left out are listed with their reason in `dv/coverage/not_run`) | 90 % each, every cover point | `make coverage` |
 | Mutants (38 rows: 30 drawn at the release, 4 on the compression lines and 4 on the transparent test's lines) | 31 killed, 4 proved equivalent, 2 waived in the run on 6b16da6, where M35 was not found at its line; with its line mended (bb0233e) M35 was killed alone | every mutant killed or proved, at most 2 waived | `make mutants` |
 | Gate-level test `basic`, small-build netlist of the `small` layout run | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
 | Control outputs after reset from X, small-build netlist of the `small` layout run | none unknown, with either reset released first | every control output known | `make gate` |
@@ -229,7 +235,7 @@ its RTL. The `slot_sched` run now passes at the default 40 % core
 utilization, because the X-masks no longer leave the scheduler. The `small` run on commit 8978b1d routed every net with no router DRC
 violation and positive setup slack, but kept -0.046 ns of hold slack at the
 slow corner with the hold repair margin of 0.3 ns that release 1.0 needed
-(known issue 62), so it fails the check.
+(known issue 60), so it fails the check.
 `shift_seq` is that of the compression work and the other runs are those
 of release 1.0, whose units did not change. Each time is that of synthesis
 and layout on a machine shared with other runs.
@@ -437,31 +443,15 @@ check, or a weakness found by a probe or by reasoning.
     holding the frame that the second tracker passes, and `held_forged`
     relocks within 1.60 (large) and 1.65 (small) frame lengths (`make
     test`).
-31. The framer adopts a frame at a failed provisional verdict only while its
-    delay line has made up the delay of earlier adoptions (design document,
-    section 3.1). The line takes out two adjacent gaps in one cycle, so
-    after an adoption it can need more idle cycles or hunting beats than
-    section 6.4 of the interface specification suggests, and the frame is
-    then counted as missing. The framer unit testbench decides those
-    adoptions from a cycle model of the line that follows the RTL's drain
-    rule, the top-level reference model adopts every held frame, and no
-    top-level test repeats adoptions back to back (`framer_stress_small` and
-    `framer_stress_large` do, in the unit testbench).
-32. The held-frame tests check one moment inside a hold and one after the
-    verdict for the bank in use (`held_bank_write`), and `held_window` spans
-    four frames rather than a missing count that would wrap past 256. The
-    assertion `a_adopted_miss_in_window` in the framer would fire falsely if
-    software lowered SEQ_WINDOW while an adopted frame runs, which no test
-    does.
-33. In simulation a reset synchronizer whose last flop starts released,
+31. In simulation a reset synchronizer whose last flop starts released,
     behind a reset input held low from time 0 with no falling edge, resets
     its domain only at the first clock edge. The testbenches drive a falling
     edge at 1 ns, so they are not affected.
-34. The egress replay queue uses the sequencer's queue with two heads, whose
+32. The egress replay queue uses the sequencer's queue with two heads, whose
     eight-entry head buffer cost the large-build egress 224 cells and 0.073
     ns of setup slack over its former two FIFO banks, while the sequencer
     lost 461 cells (`make synth-unit`, unit runs).
-35. The pin give-up tests (`pin_*`) read ACTIVE by polling the source's
+33. The pin give-up tests (`pin_*`) read ACTIVE by polling the source's
     STATUS, so the bound of F + 12 cycles after the give-up is checked to
     within the two to three cycles of an APB read. Where PIN_TIMEOUT is
     below 8, a beat six cycles into the wait shows that the limit is 8 and
@@ -469,7 +459,7 @@ check, or a weakness found by a probe or by reasoning.
     the source's wait count and the framer's state at the pulse are not seen
     at the ports. Each test instead checks that the reference model's framer
     held the state that its stimulus aims at.
-36. On the 8-bit bus a sync word and a header take 8 beats, and only beats
+34. On the 8-bit bus a sync word and a header take 8 beats, and only beats
     inside a frame restart the pin wait count (interface specification,
     section 16.5). At a limit of 8 to about 12 a run that waits therefore
     gives up pins that send frames back to back, at the header of the next
@@ -478,21 +468,21 @@ check, or a weakness found by a probe or by reasoning.
     header as a cut frame or as a header not yet checked is not settled by
     the specification, and no test drives the case (`pin_cut_short` starts
     its run inside a frame to avoid it).
-37. The header check ends four cycles after a header's last beat, so the
+35. The header check ends four cycles after a header's last beat, so the
     source learns only at the header's accept that the beats behind it fall
     inside a frame (interface specification, section 16.8,
     `pins_framed_late`). Pins can therefore be given up up to three cycles
     before those beats are known to be inside a frame. This needs a wait
     with no beat inside a frame for the whole limit, as on the 8-bit bus at
-    a limit of 8 to 11 with frames back to back (item 36), and no test
+    a limit of 8 to 11 with frames back to back (item 34), and no test
     drives it.
-38. The framer decides a pin cut once its candidate pipeline is empty, so a
+36. The framer decides a pin cut once its candidate pipeline is empty, so a
     pin beat taken in the four cycles before the pulse delays the fill by up
     to five cycles. The takeover bound of F + 12 cycles (interface
     specification, section 16.5) held in the runs that measure it
     (`src_small`, `src_large`, SOURCE_PIN_CUT), but none of them has a frame
     whose header is accepted during that wait.
-39. The framer change that applies the adoption waiver from one flag latched
+37. The framer change that applies the adoption waiver from one flag latched
     at the adoption was not proved equal to the framer before it: the
     equivalence check of the unit ended with no answer (exit 2), because the
     stored records no longer pair with the former registers. The split
@@ -500,11 +490,11 @@ check, or a weakness found by a probe or by reasoning.
     (`make equiv` of `sw_framer` against the former netlist). The framer
     unit benches, the top-level tests and the relock proofs pass on the
     change.
-40. The coverage runs leave out the unit benches and the large-build runs of
+38. The coverage runs leave out the unit benches and the large-build runs of
     tests that also run on the small build (`dv/coverage/not_run`), so a
     line that only a unit bench or only the large build reaches can lose its
     coverage unnoticed while the totals stay above 90 %.
-41. The slot bit proof covers compressed maps in its task `compress`
+39. The slot bit proof covers compressed maps in its task `compress`
     (`make formal`) only with four chains, one channel and one output
     (CH_MAX of 1), P of 8 to 16 and L up to 7, to depth 15, which compares
     shifts 0 to 6 of a pattern. `compress_wide` (`make -C formal deep`,
@@ -515,25 +505,25 @@ check, or a weakness found by a probe or by reasoning.
     simulation run (small build, channels 0 to 3) and the top-level
     `compress_*` tests. `compress` does not check the uncompressed slot
     bits, which `prove` does.
-42. The mode proof `node_modes` (`make formal`) is bounded. It reaches
+40. The mode proof `node_modes` (`make formal`) is bounded. It reaches
     depth 200 with four chains and a CH_MAX of 1 and depth 150 with eight
     chains and a CH_MAX of 2, with P of 8 to 16 and L of 1 to 3. It leaves
     out chain lengths, the configuration bus, unload-only commands, skipped
     packets and the command tree, and it covers the cycles of `shift` and
     `capture_req` only.
-43. The cover point `c_compress_masked_x` (a masked chain with an unknown
+41. The cover point `c_compress_masked_x` (a masked chain with an unknown
     `scan_out` in a compressed shift) cannot be hit in the coverage models,
     which hold two states (`dv/coverage/known_unhit`).
     `compress_xmask_join` and the node unit runs `node_xmask_small` and
     `node_xmask_large` check the case in the four-state simulator, and the
     node's assertions on unknown values act only in those runs.
-44. `compress_capture` reaches a capture that follows the pattern's last
+42. `compress_capture` reaches a capture that follows the pattern's last
     shift directly only with LAST frames sent without the idle beats that
     the interface specification (section 8.5) asks for at P = W. With the
     idle beats kept, every capture waits for the frame's verdict. The test
     fails when no capture followed its last shift directly, which depends on
     the design's latencies rather than on a figure of the specification.
-45. Each node counts its own shift index (interface specification, section
+43. Each node counts its own shift index (interface specification, section
     8.2), so after an overrun or an adopted frame, and for a node not
     enabled in the frames since the last FIRST frame, the index departs from
     the packet number and a compressed node clears its ring at its own
@@ -542,25 +532,25 @@ check, or a weakness found by a probe or by reasoning.
     enabled in the earlier frames, but no top-level test checks a
     compressed node's stimulus after an overrun that skips every packet of
     a FIRST frame, or after a provisional FIRST frame that fails its CRC.
-46. The node assertion `a_no_shift_in_ack` is stricter than section 8.3 for
+44. The node assertion `a_no_shift_in_ack` is stricter than section 8.3 for
     cores that break A_MAX. It fires on a core that holds `capture_ack` past
     T_TO while the next capture command clears the timeout with a shift in
     flight. The testbench cores keep within A_MAX.
-47. The scan node alone misses `clk` by 0.734 ns at 19 endpoints in
+45. The scan node alone misses `clk` by 0.734 ns at 19 endpoints in
     `make synth-unit UNIT=sw_node` (commit 9b0cd26, 0.129 ns before the
     X-masks moved into the node), on paths from its input ports through the
     map end and remaining pattern length adders, whose RTL did not change.
     Synthesis of the node alone times its ports against the chip's port
     budget, and the node meets `clk` in `make synth-large`.
-48. A compressed node with a chain count of zero still has a slot of
+46. A compressed node with a chain count of zero still has a slot of
     max(m, q) or m + 2q bits. A lower node that overlaps it therefore fails
     rule 5 before the node itself fails rule 3, where an uncompressed node
     without chains has an empty slot and overlaps nothing.
-49. The top-level reference model and its pattern builder share one ring
+47. The top-level reference model and its pattern builder share one ring
     and compactor implementation, so an error common to both would pass the
     top-level tests. The unit testbenches of the compressor (`compress`)
     and of the node (`node`) have copies of their own.
-50. The sequencer's window room check by equality with stored PSNs is
+48. The sequencer's window room check by equality with stored PSNs is
     proved equal to the subtraction before it for the issue module alone,
     by k-induction on both builds (`make -C formal seq-room`, outside CI
     because it takes the former module from the repository's history). The
@@ -571,7 +561,7 @@ check, or a weakness found by a probe or by reasoning.
     no difference at a port, because the stored PSNs are new registers. The
     node's remaining pattern length change is proved equal to the node
     before it on both builds (`make equiv`, synthesis document, section 5).
-51. A clear in the cycle in which a node counts a FIRST frame (interface
+49. A clear in the cycle in which a node counts a FIRST frame (interface
     specification, section 9.3) cannot be placed in one cycle from the
     ports, so only the node unit testbench (`node_small`, `node_large`)
     drives it, from three cycles before to three after. The other races of
@@ -581,87 +571,67 @@ check, or a weakness found by a probe or by reasoning.
     use or busy (`commit_both_one_refused`) and ERR_NODE after a failure of
     rule 1 or 2 (`err_node_early_rules`), and in the scheduler unit
     testbench.
-52. The interface specification does not give the length of a bank's
+50. The interface specification does not give the length of a bank's
     validation (only a bound of 256 cycles; 39 cycles were measured on the
     small build and 113 on the large), the cycle in which a register write
     takes effect relative to PREADY, when BANK_DONE is set, whether a bank
     register write clears ERR and ERR_NODE, or ERR_NODE after a validation
     that passes. The race tests compare outcomes with each other and check
     none of these.
-53. After an abort in the test phase of a transparent run, `intact` is high
+51. After an abort in the test phase of a transparent run, `intact` is high
     once the restore element has run, but the signatures are not compared,
     so a faulty cell can leave a word changed with `intact` high
     (interface specification, section 18.8.6).
-54. Where `hold_ack` falls after the last test request while `hold` is
+52. Where `hold_ack` falls after the last test request while `hold` is
     still high, the memory ends HOLD_LOST with `intact` low, although every
     word was restored (section 18.8.1).
-55. `hold_ack` reaches the BIST group's request registers without a
+53. `hold_ack` reaches the BIST group's request registers without a
     register of its own, so that a fall stops the next request. The owner
     must drive it from a flop.
-56. A transparent run misses a fault that corrupts reads of the test phase
+54. A transparent run misses a fault that corrupts reads of the test phase
     only by signature aliasing, with a probability of about 2^-32. A
     reset of `rst_n` in mid-test leaves the memory's contents not
     guaranteed, and every repair register clears until the power-up load
     ends (section 18.8.8).
-57. These transparent and abort meetings of section 18.12 are not driven by
+55. These transparent and abort meetings of section 18.12 are not driven by
     any test: an ABORT in the cycle a memory's record is written or taking
     effect once BUSY has cleared, a second ABORT while an abort completes,
     a LOAD and a START from the APB port and the TAP at once, an ABORT sent
     through the TAP during `trst_n`, a destructive abort during the main
     test (RESULT's spare bits and fail counts taken before it), and BUSY
     clearing within M + 4 cycles at a normal end.
-58. The cover point `c_tp_abort_boundary` takes an abort at the first or
+56. The cover point `c_tp_abort_boundary` takes an abort at the first or
     last address of an element as an abort at an element boundary, because
     the boundary itself is not seen at the ports. The transparent tests
     accept STATUS.PHASE 1, 2 or 11 between two memories' turns, which
     section 18.9 does not name.
-59. `make infield-campaign` uses March C- with one random background, which
+57. `make infield-campaign` uses March C- with one random background, which
     detects every injected fault in both modes (100 %), so its figure does
     not tell the transparent run from the destructive one.
-60. The top-level model of destructive runs issues nothing for a
+58. The top-level model of destructive runs issues nothing for a
     BACKGROUNDS of zero, while section 18.4 now runs the solid background.
     No destructive test writes zero.
-61. The BIST group misses its area budget after two attempts. With the
+59. The BIST group misses its area budget after two attempts. With the
     transparent test it holds 21,622 cells for the two groups of the small
     build, 16.0 % more than the 18,636 of commit 75dc222 (`make
     synth-small`, commit 8978b1d), against at most 15 %. The large build's eight groups hold 111,408 cells, 12.9 % more than the 98,659 of ec4fda9 (`make synth-large`). About
     1,500 cells of each group are the transparent test's own logic, which
     weighs more in a group of 16 memories. The second attempt (commit
     4709a89) saved about 100 cells per group.
-62. The `small` layout run of `make pnr` on commit 8978b1d misses hold at
+60. The `small` layout run of `make pnr` on commit 8978b1d misses hold at
     the slow corner by 0.046 ns (setup 4.227 / 6.920 ns, hold -0.046 /
     0.224 ns, every net routed, no router DRC violation), with the hold
     repair margin of 0.3 ns in `syn/pnr/small.mk` that release 1.0 needed
     for -0.031 ns. This is its first attempt on the design with the
     transparent test. A second attempt with a margin of 0.4 ns was started and had not ended when this work landed, so no second figure exists.
-63. A short `rst_n` pulse breaks the TAP mailboxes (interface
-    specification, section 14.8). `tap_rst_pulse_sweep` and
-    `tap_rst_pulse_twice` fail on both builds and are listed in
-    `dv/known_failures.list`. With a pulse of 2 to 5 `clk` cycles, a write
-    that its mailbox reports LOST lands after the release, a pending
-    mailbox returns the lost operation's data and CRC as a normal result
-    while its own write is never done, and a write that completed before
-    the reset is done again after it. A pulse of 20 cycles shows none of
-    this. `tap_rst_first_update`, an Update-DR in the first TCK cycle after
-    the release, passes.
-64. The pulse tests tell which operation was in progress at the reset only
+61. The pulse tests tell which operation was in progress at the reset only
     from the mailbox outcomes and the registers after the release, because
     the specification gives no cycle bound for it. A write that completed
     before the reset and is done again after the release looks like one that
     was pending. `tap_rst_pulse_sweep` catches it only by comparing each
     fall with the same fall under a pulse of 20 cycles, and
     `tap_rst_pulse_twice` has no such reference and cannot catch it.
-65. The redundancy analysis gives the selected rows to the spare rows in the
-    order in which they first failed, not in ascending address order
-    (interface specification, section 17.5). `spare_row_order` fails on both
-    builds: with row 179 failing before row 58, spare row 0 holds row 179
-    at the repair port, in REPAIR and in the burned fuse records. The memory
-    reference model now checks the order, so `mem_march` and
-    `mem_soft_repair` (both builds) and `mem_campaign` fail too. All are
-    listed in `dv/known_failures.list`. The repair rate of `mem_campaign`
-    is unchanged, because a repair in the wrong order covers the same
-    addresses.
-66. The framer unit testbench draws its stimulus from `+seed`, which the
+62. The framer unit testbench draws its stimulus from `+seed`, which the
     unit runs of `make test` do not pass, so the seed of `dv/unit.list`
     changes only the random start state and every unit run uses stimulus
     seed 1. With other stimulus seeds `framer_large` fails one test each at
@@ -671,3 +641,51 @@ check, or a weakness found by a probe or by reasoning.
     side does not cause them. Their cause has not been traced. Seeds 1, 2,
     3, 7, 23 and 101 were run on the four framer unit runs, and the other
     22 runs passed.
+63. The record frames of the egress (interface specification, section 10.3)
+    are counted exactly only in `pin_cut_record_frames` and
+    `held_adopt_rounds`. Elsewhere the top-level scoreboard accepts a record
+    frame while the model's marked records outnumber the record frames sent,
+    an upper bound, because a mirrored header can take over an owed record
+    frame. When a record frame leaves (t + 3) and what it adds to D_IO are
+    checked in one directed case of the egress unit testbench, not at the
+    top level and not by an assertion.
+64. The owed-cycle count of section 6.4, which decides whether a frame is
+    adopted at a provisional verdict, agrees with the delay line's gate in
+    the framer unit testbench (whose reference model follows the count) and
+    in the top-level tests, not by a proof. The top-level model does not
+    model a frame in flight that the gate refuses (it reports that case as
+    an error, and no test reaches it), counts a hunted beat when the hunt
+    rejects it rather than when it arrives, and counts no idle cycle between
+    beats of the in-system source. No test combines an owed count with a
+    pin cut.
+65. A failed provisional frame can lead to at most two ADOPT records, and the
+    second one owes a record frame (section 10.3). That bound and the mark
+    rest on assertions in simulation and the framer unit cases
+    `long_false_frame_two_inside` and `long_false_frame_three_inside`. The
+    route in which the boundary after a held frame fails after the verdict
+    and a frame is then adopted from HUNT with the mark is in the rule and
+    the framer unit model, but no test reaches it.
+66. The one-hot read side of the framer's delay line (commit 7f9841d) is
+    proved equal to the line before it from reset on both builds (`make
+    equiv` of the line alone). The same check of the whole framer against
+    the framer before it ended without an answer (exit 2), so at framer
+    level the claim rests on the line proofs and the framer unit runs. The
+    queue of adopted record descriptors added after it changes behaviour
+    and was not compared with anything by a proof.
+67. The TAP crossing's Murphi model (`make model`, `tap_resync_rst` and
+    `tap_resync_trst`) runs with two mailboxes and either three `rst_n`
+    pulses or one `rst_n`, one `trst_n` and one Test-Logic-Reset, leaves
+    out the top-level release synchronizer, and lets a synchronizer bit
+    arrive one edge late only where its input changed. Its counterexamples
+    were against earlier forms of the handshake, and the unit testbench's
+    fixed clock ratios cannot reproduce those single-edge races, so none
+    became a unit case. The clk side's ready synchronizer is reset through
+    an AND of `rst_n` and the TAP's alive flag, a gate on an asynchronous
+    reset outside the reset wrappers.
+68. The specification does not say what DATA and CRC of a mailbox hold after
+    an operation that ended with LOST, and the pulse tests do not check them.
+69. The queue of adopted record descriptors in the framer's delay line holds
+    two entries. That bound rests on reasoning and on the assertion that the
+    line never holds more than WINDOW_BEATS + 2 entries (`a_line_gated`),
+    which only simulation checks, and no test drives two failed provisional
+    frames back to back, each with a frame adopted after its verdict.

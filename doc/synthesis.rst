@@ -118,29 +118,39 @@ response path (the egress replay queue and the sequencer's unload and control
 queues) and the two banks of the in-system source are the arrays above that
 size. The node fail logs (32 entries per node), the stimulus FIFO (two banks
 of 64 beats) and the egress output, frame and record queues stay in flops.
-The table lists the macros that ``make synth`` placed in each build.
+The table lists the macros that ``make synth`` places in each build on
+commit e2cf475, by the arrays that hold them. A queue wider than one macro
+takes several side by side in each bank.
 
 .. list-table::
    :header-rows: 1
 
    * - Macro
+     - Arrays
      - Large build
      - Small build
-   * - ``RM_IHPSG13_1P_1024x32_c2_bm_bist`` (in-system source banks)
+   * - ``RM_IHPSG13_1P_1024x32_c2_bm_bist``
+     - In-system source banks (``u_axi_src/u_out``)
      - 2
      - 2
    * - ``RM_IHPSG13_1P_256x64_c2_bm_bist``
+     - Sequencer unload queue (4) and control queue (2)
      - 6
-     - 4
+     - 6
    * - ``RM_IHPSG13_1P_256x48_c2_bm_bist``
+     - Egress replay queue (4), and in the large build the sequencer unload
+       queue (4)
      - 8
      - 4
    * - ``RM_IHPSG13_1P_256x8_c3_bm_bist``
-     - 0
-     - 4
+     - Sequencer control queue (2), and in the small build the sequencer
+       unload queue (4)
+     - 2
+     - 6
    * - Total
-     - 16
-     - 14
+     -
+     - 18
+     - 18
 
 ``sw_ram_sp`` places macros side by side for width. A write cycle leaves the
 macro output unchanged, as it leaves ``rdata`` unchanged in the flop array,
@@ -577,6 +587,123 @@ pin wait count of the in-system source into the framer's delay line
 (-0.159 ns at seven endpoints), whose RTL the change did not touch.
 On 8978b1d both builds meet ``clk`` with no failing endpoint, 0.620 ns (small) and 0.536 ns (large), with 4.701 ns and 4.687 ns without wires.
 
+4.4 Sign-off runs
+-----------------
+
+The table gives both builds on commit 6eeacc7, which has the RTL of
+b1f1010 (the TAP crossing across resets, the egress record frames and the
+framer's adoption make-up) with the reset crossing constraints of section 2,
+and on commit e2cf475, which adds the framer's ADOPT descriptor queue. Every
+figure comes from ``make synth-small`` or ``make synth-large``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Small, 6eeacc7
+     - Small, e2cf475
+     - Large, 6eeacc7
+     - Large, e2cf475
+   * - Cells
+     - 263,641
+     - 263,700
+     - 2,579,850
+     - 2,582,844
+   * - Flops
+     - 49,190
+     - 49,225
+     - 451,327
+     - 451,362
+   * - SRAM macros
+     - 18
+     - 18
+     - 18
+     - 18
+   * - Area (um2, cells and macros)
+     - 5,603,974
+     - 5,609,036
+     - 43,288,021
+     - 43,316,051
+   * - Worst setup slack, ``clk``
+     - 0.800 ns
+     - 0.929 ns
+     - 0.614 ns
+     - 0.819 ns
+   * - Worst setup slack, ``clk``, no wires
+     - 4.691 ns
+     - 4.702 ns
+     - 4.704 ns
+     - 4.702 ns
+   * - Worst setup slack, ``tck``
+     - 9.754 ns
+     - 9.754 ns
+     - 9.751 ns
+     - 9.751 ns
+   * - Failing endpoints
+     - none
+     - none
+     - none
+     - none
+
+Both builds meet both clocks on both commits. The worst ``clk`` endpoint
+of the large build is the source's next frame address
+(``u_axi_src/u_fetch/next_frame_addr[29]``) on both commits. A run on the
+parent of b1f1010 had missed the clock there by 0.040 ns with the same
+source RTL, so its slack moves with the area traded elsewhere (section 5).
+In the small build the worst path is the register block's TAP response
+(``missing_pending`` into ``tap_rsp``) on 6eeacc7 and the source's pin wait
+count into the framer's delay line occupancy (``u_line/occupancy_q``) on
+e2cf475.
+
+The table gives the cells per unit on e2cf475, summed over the unit's
+instances.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Large
+     - Small
+   * - ``sw_node`` (48 and 6 nodes)
+     - 2,213,814
+     - 154,511
+   * - ``sw_bist_group`` (8 and 2 groups, with BIRA)
+     - 111,511
+     - 21,813
+   * - ``sw_shift_seq``
+     - 46,766
+     - 29,720
+   * - ``sw_repair_chain`` (8 and 2 chains)
+     - 41,946
+     - 5,316
+   * - ``sw_egress``
+     - 39,222
+     - 13,003
+   * - ``sw_slot_sched``
+     - 30,408
+     - 4,640
+   * - ``sw_tap_cfg``
+     - 26,470
+     - 5,044
+   * - ``sw_fuse_ctrl``
+     - 20,228
+     - 9,358
+   * - ``sw_framer``
+     - 7,140
+     - 6,094
+   * - ``sw_axi_src``
+     - 6,899
+     - 6,766
+   * - ``sw_regs``
+     - 3,242
+     - 3,141
+   * - Trees (fan-out and merge)
+     - 15,801
+     - 1,318
+   * - Top-level glue and reset synchronizers
+     - 19,397
+     - 2,976
+
 5 Timing Closure
 ================
 
@@ -970,18 +1097,19 @@ check prints one row per run and ends with the count of runs that pass.
 6.4 Results
 -----------
 
-The figures come from ``make pnr``. Slack is in ns after extraction of the
-routed wires, area counts cells and macros without fill, and time is the
-wall-clock time of synthesis and layout of the run on three or four cores of
-a shared machine. The runs ``node`` and ``slot_sched`` were made with the
-X-masks in the nodes (commit e8f61bd) on two cores, at the default 40 %
-core utilization. The run ``small`` was made on the design with scan
-compression (commit 4626b98) and ``shift_seq`` on commit 75f684b, whose
-sequencer is the same, each with four cores. The other eight runs are those
-of release 1.0, made with three cores, whose units did not change. Each run
-has 0 unrouted nets, 0 router DRC violations, both supply nets joined and a
-routed netlist proved equal to its RTL. The table gives the figures of each
-run.
+The figures come from ``make pnr`` on four cores of a shared machine. Slack
+is in ns after extraction of the routed wires, area counts cells and macros
+without fill, and time is the wall-clock time of synthesis and layout of
+the run, without the equivalence check. The runs ``small`` and ``framer``
+and the six runs ``node``, ``slot_sched``, ``repair_chain``, ``fuse_ctrl``,
+``axi_src`` and ``regs`` were made on commit e2cf475. The runs ``tap_cfg``,
+``egress``, ``bist_group`` and ``shift_seq`` were made on commit 6eeacc7,
+whose RTL and constraints differ from e2cf475 only in the framer, which
+none of these four contains. Each run has 0 unrouted nets, 0 router DRC
+violations, both supply nets joined and a routed netlist proved equal to its
+RTL. The table gives the figures of each run. The last column counts the
+compare points of the equivalence check, every one of them proved, and they
+are outputs where nothing else is said.
 
 .. list-table::
    :header-rows: 1
@@ -995,33 +1123,37 @@ run.
      - Setup, fast
      - Hold, fast
      - Time (s)
+     - Compare points
    * - ``small``
-     - 327,689
+     - 348,374
      - 18
-     - 6,291,146
-     - 4.146
-     - 0.348
-     - 7.166
-     - 0.219
-     - 894
+     - 6,644,416
+     - 2.560
+     - 0.648
+     - 6.472
+     - 0.311
+     - 372
+     - 5,585 (2,357 outputs, 3,228 macro pins)
    * - ``node``
-     - 50,748
+     - 50,811
      - 0
-     - 766,889
-     - 4.018
-     - 0.296
-     - 6.829
-     - 0.168
-     - 213
+     - 766,896
+     - 3.392
+     - 0.282
+     - 6.572
+     - 0.176
+     - 74
+     - 233
    * - ``bist_group``
-     - 17,194
+     - 19,033
      - 0
-     - 224,802
-     - 6.060
-     - 0.281
-     - 7.690
-     - 0.192
-     - 279
+     - 252,127
+     - 6.300
+     - 0.297
+     - 7.742
+     - 0.194
+     - 31
+     - 1,160
    * - ``repair_chain``
      - 7,434
      - 0
@@ -1030,34 +1162,38 @@ run.
      - 0.242
      - 4.851
      - 0.193
-     - 151
+     - 32
+     - 918
    * - ``fuse_ctrl``
-     - 23,666
+     - 23,772
      - 0
-     - 367,302
-     - 4.088
-     - 0.317
-     - 4.621
+     - 368,719
+     - 3.851
+     - 0.329
+     - 4.515
      - 0.196
-     - 239
+     - 45
+     - 142
    * - ``framer``
-     - 7,459
+     - 8,470
      - 0
-     - 115,984
-     - 2.748
-     - 0.258
-     - 4.067
-     - 0.181
-     - 71
+     - 126,926
+     - 2.786
+     - 0.268
+     - 4.085
+     - 0.199
+     - 41
+     - 111
    * - ``shift_seq``
-     - 56,644
+     - 56,273
      - 12
-     - 1,781,039
-     - 5.458
-     - 0.161
-     - 7.491
-     - 0.129
-     - 469
+     - 1,775,227
+     - 5.596
+     - 0.190
+     - 7.519
+     - 0.130
+     - 65
+     - 2,949 (269 outputs, 2,680 macro pins)
    * - ``slot_sched``
      - 35,290
      - 0
@@ -1066,16 +1202,18 @@ run.
      - 0.328
      - 7.131
      - 0.194
-     - 234
+     - 65
+     - 2,875
    * - ``egress``
-     - 44,310
+     - 45,035
      - 4
-     - 1,006,492
-     - 6.089
-     - 0.321
-     - 7.663
-     - 0.191
-     - 328
+     - 1,013,746
+     - 5.855
+     - 0.210
+     - 7.564
+     - 0.174
+     - 67
+     - 962 (90 outputs, 872 macro pins)
    * - ``axi_src``
      - 7,813
      - 2
@@ -1084,16 +1222,18 @@ run.
      - 0.239
      - 4.691
      - 0.182
-     - 77
+     - 38
+     - 438 (122 outputs, 316 macro pins)
    * - ``tap_cfg``
-     - 29,754
+     - 30,167
      - 0
-     - 487,286
-     - 7.610
-     - 0.463
-     - 8.340
-     - 0.198
-     - 140
+     - 491,898
+     - 5.872
+     - 0.436
+     - 7.983
+     - 0.199
+     - 39
+     - 60
    * - ``regs``
      - 3,552
      - 0
@@ -1102,11 +1242,19 @@ run.
      - 0.312
      - 7.012
      - 0.196
-     - 90
+     - 32
+     - 159
 
-
-The small build's routed netlist was proved equal to the RTL in 385 s,
-with 2,293 outputs and 3,228 macro pins compared.
+The ``small`` run met hold at both corners at its first attempt with the
+hold repair margin of 0.4 ns. Its worst setup path at both corners is the
+recovery check of a BIST group's request register behind the ``clk`` reset
+synchronizer, and its worst hold path runs from ``u_ready_rst_sync`` into
+``ready`` in the TAP crossing. The handshake data buses have at least
+10.51 ns of slack at the slow corner and 11.68 ns at the fast corner in
+``small``, and 9.48 ns and 11.27 ns in ``tap_cfg``. The routed netlist of
+``small`` was proved equal to the RTL in 169 s, and its synthesized
+netlist passed the gate-level runs of ``make gate`` (``basic``, ``reset_x``
+and ``reset_x_tap_first``).
 
 Setup slack after routing is larger than synthesis estimates, because
 synthesis estimates every wire from the area of the whole top (section 5).

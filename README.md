@@ -138,7 +138,7 @@ in `make test`. The large coverage model is compiled at -O0 because it
 runs four tests, each mutant
 is compiled and run in one simulator call, and every target starts its
 longest runs first from `dv/run_times.list` (`make run-times` rewrites it
-from a full run). CI still misses its time targets (Known Issues, item 9).
+from a full run). CI time is discussed in Known Issues, item 9.
 
 Every target writes below `build/` (set `BUILD=dir` to move it). The tools
 behind each step, and their versions, are listed in `tools/README.rst`.
@@ -186,16 +186,10 @@ was proved equal to the framer before it from reset (synthesis document,
 section 5), and these runs were not made again. The figures of the X-masks
 held in the nodes and of the transparent test name their commit. The
 `.ci/run` figures (coverage, mutants, formal proofs and the tests of `make
-test`) come from one run of `.ci/run` on commit 6b16da6 in a fresh clone
-with an empty HOME. Its four failing runs, `tap_readback` and
-`tap_tck_rates` on both builds, read offset 0x030 of a BIST group window as
-an unmapped address, which TSUMMARY now holds. The tests were moved to
-0x034 in commit 8978b1d, and the four runs then passed alone in `make test`
-and the two small-build runs in the coverage model. The run's coverage
-report also failed on two exclusions that the RTL had moved and a new
-package without points, which commit 8ca6a1d mends; the report passes on
-that run's data with them. Its mutant run found M35's line gone, because a
-merge had set its line number back, and commit bb0233e mends it.
+test`) come from one run of `.ci/run` on commit 1e1282b in a fresh clone
+with an empty HOME, in which every target passed and `make test` ended with
+321 passed, 0 failed and the one listed known failure. The commits after it
+change documents only.
 
 | Figure                                   | Measured                     | Target        | Make target       |
 |------------------------------------------|------------------------------|---------------|-------------------|
@@ -206,54 +200,50 @@ merge had set its line number back, and commit bb0233e mends it.
 | BIRA repairs of maps that the exhaustive search can repair, unit testbench, release 1.0 | 1,630 of 1,630 (100 %), no unsafe repair | at least 99 % | `make bira-rate` |
 | Memory repair at the top level, small build, 1,007 random maps with fails, release 1.0 | 865 of 865 repairable maps repaired (100 %), no unsafe repair | at least 99 % | `make mem-campaign` |
 | Power-up repair, large build, full image (62 records), copy A uncorrectable in every word, read latency 150 cycles, release 1.0 | 9,960 cycles | within 12,000 cycles | `make powerup` |
-| Small build synthesis at the slow corner, commit 8978b1d | 263,244 cells, 49,132 flops, 18 SRAM macros, worst `clk` setup slack 0.620 ns, no failing endpoint (4.701 ns without wires), `tck` 9.754 ns | 0 ns or more | `make synth-small` |
-| Large build synthesis at the slow corner, commit 8978b1d | 2,588,152 cells, 451,275 flops, 18 SRAM macros, worst `clk` setup slack 0.536 ns, no failing endpoint (4.687 ns without wires), `tck` 9.751 ns | 0 ns or more | `make synth-large` |
-| Scan node cells, large build (48 nodes) | 2,218,519 on commit 8978b1d with scan compression and the X-masks held in the nodes, from 2,075,978 in release 1.0 (6.9 % more) | at most 10 % more | `make synth-large` |
-| BIST group cells with the transparent test, commit 8978b1d | small build 21,622 for two groups, 16.0 % more than 18,636 on 75dc222 (missed, known issue 59); large build 111,408 for eight groups, 12.9 % more than 98,659 on ec4fda9 | at most 15 % more | `make synth-small`, `make synth-large` |
+| Small build synthesis at the slow corner, commit e2cf475 | 263,700 cells, 49,225 flops, 18 SRAM macros, worst `clk` setup slack 0.929 ns, no failing endpoint (4.702 ns without wires), `tck` 9.754 ns | 0 ns or more | `make synth-small` |
+| Large build synthesis at the slow corner, commit e2cf475 | 2,582,844 cells, 451,362 flops, 18 SRAM macros, worst `clk` setup slack 0.819 ns, no failing endpoint (4.702 ns without wires), `tck` 9.751 ns | 0 ns or more | `make synth-large` |
+| Scan node cells, large build (48 nodes) | 2,213,814 on commit e2cf475 with scan compression and the X-masks held in the nodes, from 2,075,978 in release 1.0 (6.6 % more) | at most 10 % more | `make synth-large` |
+| BIST group cells with the transparent test, commit e2cf475 | small build 21,813 for two groups, 17.0 % more than 18,636 on 75dc222 (missed, known issue 59); large build 111,511 for eight groups, 13.0 % more than 98,659 on ec4fda9 | at most 15 % more | `make synth-small`, `make synth-large` |
 | Slot scheduler alone, large build, X-masks in the nodes, commit 9b0cd26 | 28,765 cells, 4,947 flops, 2,988 port bits, from 55,517 cells, 11,046 flops and 9,087 port bits on ec4fda9 | | `make synth-unit` |
 | Transparent run of a 512 x 8 memory under the reset program, one background, large build | prediction 20,480 cycles, test 53,248 cycles, as the specification gives | exact | `make test` (`transparent_cycles large`) |
 | In-field campaign, small build, 400 maps (300 with faults, 100 fault-free), March C- with one random background, commit 8978b1d | transparent run fails 300 of 300 faulty maps (100 %), destructive run 300 of 300, no fault-free memory fails or loses a word | no target, figure only | `make infield-campaign` |
-| RTL line and branch coverage, both builds merged | 97.5 % of lines, 97.7 % of branches after exclusions, 71 of 72 cover points hit (every transparent result, abort point and hold wait among them) and `c_compress_masked_x` listed as unreachable in two states (known issue 41), on every small-build top-level run, four large-build runs and `bist_example` (the runs left out are listed with their reason in `dv/coverage/not_run`) | 90 % each, every cover point | `make coverage` |
-| Mutants (38 rows: 30 drawn at the release, 4 on the compression lines and 4 on the transparent test's lines) | 31 killed, 4 proved equivalent, 2 waived in the run on 6b16da6, where M35 was not found at its line; with its line mended (bb0233e) M35 was killed alone | every mutant killed or proved, at most 2 waived | `make mutants` |
-| Gate-level test `basic`, small-build netlist of the `small` layout run | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
-| Control outputs after reset from X, small-build netlist of the `small` layout run | none unknown, with either reset released first | every control output known | `make gate` |
-| Equivalence of the synthesized small build with its RTL | equivalent, 5,521 compare points (2,293 outputs, 3,228 macro pins), 147 s, netlist of the `small` layout run | equal | `make equiv` |
-| Equivalence of a large-build node with its RTL | equivalent, 233 compare points, 45 s, routed netlist of the `node` layout run made again on commit 6db0bd2 with the same figures as on 4626b98 | equal | `make pnr` (`PNR_RUNS=node`) |
+| RTL line and branch coverage, both builds merged | 97.8 % of lines, 97.7 % of branches after exclusions, 71 of 72 cover points hit (every transparent result, abort point and hold wait among them) and `c_compress_masked_x` listed as unreachable in two states (known issue 41), on every small-build top-level run, four large-build runs and `bist_example` (the runs left out are listed with their reason in `dv/coverage/not_run`) | 90 % each, every cover point | `make coverage` |
+| Mutants (38 rows: 30 drawn at the release, 4 on the compression lines and 4 on the transparent test's lines) | 32 killed, 4 proved equivalent, 2 waived in the run on 1e1282b | every mutant killed or proved, at most 2 waived | `make mutants` |
+| Gate-level test `basic`, small-build netlist of the `small` layout run, commit e2cf475 | passes, 13,520 cycles and 39 egress frames as in RTL | passes | `make gate` |
+| Control outputs after reset from X, small-build netlist of the `small` layout run, commit e2cf475 | none unknown, with either reset released first | every control output known | `make gate` |
+| Equivalence of the routed small build with its RTL, commit e2cf475 | equivalent, 5,585 compare points (2,357 outputs, 3,228 macro pins), 169 s | equal | `make pnr` (`PNR_RUNS=small`) |
+| Equivalence of the routed large-build units with their RTL | every one of the eleven unit runs equivalent, among them the node with 233 compare points in 19 s (commit e2cf475) | equal | `make pnr` |
 | Equivalence of synthesized large-build units with their RTL, release 1.0 | 11 of 11 equivalent | equal | `make equiv-units` |
-| Formal proofs | framer relock to depth 44 (frames of COUNT zero) and 60 (one 64-bit packet, false sync in payload), noise up to 13 cycles in both, CRC lemma by k-induction at every depth, slot bit accounting to depth 15 for uncompressed and for compressed maps, node mode lockstep to depth 200 (CH_MAX 1) and 150 (CH_MAX 2), all pass, 173 s in `.ci/run` with the checks side by side | | `make formal` |
+| Formal proofs | framer relock to depth 44 (frames of COUNT zero) and 60 (one 64-bit packet, false sync in payload), noise up to 13 cycles in both, CRC lemma by k-induction at every depth, slot bit accounting to depth 15 for uncompressed and for compressed maps, node mode lockstep to depth 200 (CH_MAX 1) and 150 (CH_MAX 2), all pass, 94 s in `.ci/run` on 1e1282b with the checks side by side | | `make formal` |
 
 `make pnr` lays out the small build whole and the large build unit by unit
-(its trees, reset synchronizers and top-level glue are not laid out). The
-runs of the units that this release's later work changed were made again:
-`small`, `bist_group` and `fuse_ctrl` on the transparent test, `node` and
-`slot_sched` on the X-masks held in the nodes, and `framer` on the framer's
-timing change. The `node` run was made before the node's stage 3 X-mask
-register (commit 0320388) and not again after it. Each run listed has all
-nets routed, no router DRC violation, positive setup and hold slack at the
-slow and fast corners after extraction and a routed netlist proved equal to
-its RTL. The `slot_sched` run now passes at the default 40 % core
-utilization, because the X-masks no longer leave the scheduler. The `small` run on commit 8978b1d routed every net with no router DRC
-violation and positive setup slack, but kept -0.046 ns of hold slack at the
-slow corner with the hold repair margin of 0.3 ns that release 1.0 needed
-(known issue 60), so it fails the check.
-`shift_seq` is that of the compression work and the other runs are those
-of release 1.0, whose units did not change. Each time is that of synthesis
-and layout on a machine shared with other runs.
+(its trees, reset synchronizers and top-level glue are not laid out). Every
+run was made again on the final RTL of the mends to the TAP crossing, the
+framer, the egress records and the redundancy analysis: `small` and
+`framer` on commit e2cf475, and the other units on commits 6eeacc7 and
+e2cf475, between which only two framer files changed. Each run has every
+net routed, no router DRC violation, positive setup and hold slack at the
+slow and fast corners after extraction, and a routed netlist proved equal
+to its RTL (`make pnr`, check `pnr: pass`). The `small` run meets hold with
+a hold repair margin of 0.4 ns. The two clk/tck handshake data buses are
+bounded to one `clk` period and meet it with 10.51 ns of slack or more in
+`small` and 9.48 ns or more in `tap_cfg`. Each time is that of synthesis
+and layout on 4 cores of a machine shared with other runs.
 
 | Run | Part | Cells | Macros | Area (um2) | Setup slow / fast (ns) | Hold slow / fast (ns) | Time (s) |
 |-----|------|-------|--------|------------|------------------------|-----------------------|----------|
-| `small` | small build, whole (commit 8978b1d, fails on hold) | 334,305 | 18 | 6,419,436 | 4.227 / 6.920 | -0.046 / 0.224 | 1,769 |
-| `node` | large build, one scan node (commit e8f61bd) | 50,748 | 0 | 766,889 | 4.018 / 6.829 | 0.296 / 0.168 | 213 |
-| `bist_group` | large build, one BIST group with BIRA (commit 8978b1d) | 18,766 | 0 | 249,890 | 6.091 / 7.649 | 0.273 / 0.195 | 200 |
-| `repair_chain` | large build, one repair chain | 7,434 | 0 | 123,454 | 4.641 / 4.851 | 0.242 / 0.193 | 151 |
-| `fuse_ctrl` | large build, fuse controller (commit eaae671) | 23,772 | 0 | 368,719 | 3.851 / 4.515 | 0.329 / 0.196 | 112 |
-| `framer` | large build, framer (commit 75dc222) | 7,544 | 0 | 116,379 | 2.728 / 4.065 | 0.259 / 0.190 | 103 |
-| `shift_seq` | large build, sequencer | 56,644 | 12 | 1,781,039 | 5.458 / 7.491 | 0.161 / 0.129 | 469 |
-| `slot_sched` | large build, slot scheduler (commit e8f61bd) | 35,290 | 0 | 511,109 | 4.649 / 7.131 | 0.328 / 0.194 | 234 |
-| `egress` | large build, egress | 44,310 | 4 | 1,006,492 | 6.089 / 7.663 | 0.321 / 0.191 | 328 |
-| `axi_src` | large build, in-system source | 7,813 | 2 | 399,060 | 4.258 / 4.691 | 0.239 / 0.182 | 77 |
-| `tap_cfg` | large build, TAP side | 29,754 | 0 | 487,286 | 7.610 / 8.340 | 0.463 / 0.198 | 140 |
-| `regs` | large build, register block | 3,552 | 0 | 55,533 | 4.588 / 7.012 | 0.312 / 0.196 | 90 |
+| `small` | small build, whole (commit e2cf475) | 348,374 | 18 | 6,644,416 | 2.560 / 6.472 | 0.648 / 0.311 | 372 |
+| `node` | large build, one scan node (commit e2cf475) | 50,811 | 0 | 766,896 | 3.392 / 6.572 | 0.282 / 0.176 | 74 |
+| `bist_group` | large build, one BIST group with BIRA (commit 6eeacc7) | 19,033 | 0 | 252,127 | 6.300 / 7.742 | 0.297 / 0.194 | 31 |
+| `repair_chain` | large build, one repair chain (commit e2cf475) | 7,434 | 0 | 123,454 | 4.641 / 4.851 | 0.242 / 0.193 | 32 |
+| `fuse_ctrl` | large build, fuse controller (commit e2cf475) | 23,772 | 0 | 368,719 | 3.851 / 4.515 | 0.329 / 0.196 | 45 |
+| `framer` | large build, framer (commit e2cf475) | 8,470 | 0 | 126,926 | 2.786 / 4.085 | 0.268 / 0.199 | 41 |
+| `shift_seq` | large build, sequencer (commit 6eeacc7) | 56,273 | 12 | 1,775,227 | 5.596 / 7.519 | 0.190 / 0.130 | 65 |
+| `slot_sched` | large build, slot scheduler (commit e2cf475) | 35,290 | 0 | 511,109 | 4.649 / 7.131 | 0.328 / 0.194 | 65 |
+| `egress` | large build, egress (commit 6eeacc7) | 45,035 | 4 | 1,013,746 | 5.855 / 7.564 | 0.210 / 0.174 | 67 |
+| `axi_src` | large build, in-system source (commit e2cf475) | 7,813 | 2 | 399,060 | 4.258 / 4.691 | 0.239 / 0.182 | 38 |
+| `tap_cfg` | large build, TAP side (commit 6eeacc7) | 30,167 | 0 | 491,898 | 5.872 / 7.983 | 0.436 / 0.199 | 39 |
+| `regs` | large build, register block (commit e2cf475) | 3,552 | 0 | 55,533 | 4.588 / 7.012 | 0.312 / 0.196 | 32 |
 
 The campaign counts a frame as flagged when its record reports CRCE or ADOPT,
 or when it is counted in a later record's missing count. doc/synthesis.rst
@@ -264,19 +254,21 @@ gives the synthesis figures per unit and per node submodule.
 Each line is a missed target, a feature not yet built, a failing or missing
 check, or a weakness found by a probe or by reasoning.
 
-1. Setup timing in `make synth` met after two attempts. The small build meets
-   `clk` with 0.620 ns on commit 8978b1d (`make synth-small`), after the
-   framer's missing count was formed at stage 2 (-0.250 ns on ec4fda9 in
-   the SEQ window check, 0.758 ns on 75dc222). In the large build the
-   first attempt also loaded the redundancy analysis record register in
-   every check cycle. The merged design then missed by 0.291 ns in a node
-   (commit 4b810f2), from the stage 3 bank bit through the X-mask select,
-   the compactor and the compare into the fail log, and the second attempt
-   registered the stage 3 X-mask from the stage 2 bank. The large build then met `clk` with 0.536 ns and no failing endpoint on commit 8978b1d (`make synth-large`); on eaae671, before the BIST group's area change, the worst path had moved to the in-system source's pin wait count into the framer's delay line, -0.159 ns, which shows how far these figures move. Slack
-   moves by more than 2 ns between synthesis runs of units whose RTL did
-   not change, because synthesis trades spare time for area across the
-   whole design (synthesis document, section 5). Every routed run of `make
-   pnr` has more than 2.7 ns of setup slack at the slow corner.
+1. Setup timing in `make synth` is met in both builds on commit e2cf475,
+   the small build with 0.929 ns and the large build with 0.819 ns, with no
+   failing endpoint (`make synth-small`, `make synth-large`). It has taken
+   attempts before. The framer's missing count was formed at stage 2
+   (-0.250 ns on ec4fda9), the redundancy analysis record register is
+   loaded in every check cycle, and a node registers its stage 3 X-mask
+   from the stage 2 bank (-0.291 ns on 4b810f2). The framer's delay line got
+   a one-hot read position after its gap change missed by 0.608 ns in the
+   small build (43ccc12). On the commit before the TAP crossing's mend the
+   large build missed by 0.040 ns at one endpoint of the in-system source
+   (`next_frame_addr`), whose RTL did not change, and met on the next two
+   runs. Slack moves by more than 2 ns between synthesis runs of units whose
+   RTL did not change, because synthesis trades spare time for area across
+   the whole design (synthesis document, section 5). Every routed run of
+   `make pnr` has more than 2.5 ns of setup slack at the slow corner.
 2. `make pnr` runs no antenna check and no DRC or LVS of the GDS beyond the
    router's own DRC. It lays out the large build unit by unit, without its
    distribution and merge trees, reset synchronizers and top-level glue, and
@@ -321,27 +313,22 @@ check, or a weakness found by a probe or by reasoning.
    are not covered by the relock proofs. A frame forged from noise that
    carries a SEQ the tester sends later defeats the two-frame bound, as the
    specification's SEQ rules allow.
-9. CI misses its time targets. `.ci/run` on commit 6b16da6, in a fresh
-   clone with an empty HOME, took 4,669 s (27,021 s of CPU time) on eight
-   cores that a layout run, two synthesis runs and the in-field campaign
-   shared for most of its length, of which lint 127 s, test 3,135 s, elab
-   6 s, coverage 761 s, formal 300 s and mutants 340 s. It was not measured
-   on an idle machine. The run before this work took 1,910 s there (31.8
-   minutes, 12,390 s of CPU time, commit eddaf1f). The 42 new top-level
-   runs of this work (`transparent_*`, `destructive_abort`, the X-mask and
-   bank race tests) took about 1,500 s of CPU time when run alone, about
-   3 minutes on eight cores, 2.7 of them for the transparent test, so CI
-   is expected to need 35 minutes or a little more on eight idle cores,
-   against the half-hour target. From its CPU time it needs at least 103
-   minutes on two cores, against the target of 90 and close to CI's own
-   limit of 120. Large-build top-level runs are 127 of the 305 runs of
-   `make test`. The large build simulates at about 200 `clk` cycles per
-   second, so its top-level tests hold most of the time, and no run may be
-   dropped from `make test`. The simulator compiles the design again for
-   every run, about 14 % of a large-build top-level run and 30 % of a
-   small-build one, and neither its compile cache nor its batch mode can
-   share that compile among runs that start from random two-state values,
-   which are all but four runs of `make test` (tools datasheet, section 3).
+9. CI time is at its half-hour target on eight cores and was not measured
+   on two. `.ci/run` on commit 1e1282b, in a fresh clone with an empty
+   HOME, took 1,799 s on eight cores that synthesis and layout runs shared
+   for its first 22 minutes, of which lint 60 s, test 1,290 s, elab 2 s,
+   coverage 265 s, formal 94 s and mutants 88 s. Its CPU time was not
+   recorded. The run on 6b16da6 before this work needed 27,021 s of CPU
+   time, which on two cores is at least 103 minutes, against the target of
+   90 and close to CI's own limit of 120, and this work added about 600 s
+   of CPU time in new top-level runs. Large-build top-level runs hold most
+   of the time, because the large build simulates at about 200 `clk`
+   cycles per second, and no run may be dropped from `make test`. The
+   simulator compiles the design again for every run, about 14 % of a
+   large-build top-level run and 30 % of a small-build one, and neither its
+   compile cache nor its batch mode can share that compile among runs that
+   start from random two-state values, which are all but four runs of
+   `make test` (tools datasheet, section 3).
 10. The cover point `c_record_queue_full` is reached only on the large build
     (`record_queue_overflow`), whose full record queue the small build's
     stimulus cannot reach (item 5).
@@ -425,10 +412,11 @@ check, or a weakness found by a probe or by reasoning.
     swept in the same way.
 28. Synthesis estimates every wire from the area of the whole top, which
     makes its setup figures pessimistic for a large top: the small build has
-    0.620 ns of slack with that estimate and 4.701 ns without wires
-    (`make synth-small`, commit 8978b1d), and the routed `small` run of
-    `make pnr` has 4.227 ns at the slow corner. The layout's timer and synthesis were seen to
-    time one path of the same netlist 5.5 ns apart.
+    0.929 ns of slack with that estimate and 4.702 ns without wires
+    (`make synth-small`, commit e2cf475), and the routed `small` run of
+    `make pnr` has 2.560 ns at the slow corner, on a reset recovery path
+    that synthesis does not time. The layout's timer and synthesis were seen
+    to time one path of the same netlist 5.5 ns apart.
 29. The router's DRC report holds at most 20,000 violations, so `make pnr`
     counts no more than that in a run.
 30. With frames of one 64-bit packet, 14 cycles of noise that forge two
@@ -612,26 +600,23 @@ check, or a weakness found by a probe or by reasoning.
     BACKGROUNDS of zero, while section 18.4 now runs the solid background.
     No destructive test writes zero.
 59. The BIST group misses its area budget after two attempts. With the
-    transparent test it holds 21,622 cells for the two groups of the small
-    build, 16.0 % more than the 18,636 of commit 75dc222 (`make
-    synth-small`, commit 8978b1d), against at most 15 %. The large build's eight groups hold 111,408 cells, 12.9 % more than the 98,659 of ec4fda9 (`make synth-large`). About
+    transparent test it holds 21,813 cells for the two groups of the small
+    build, 17.0 % more than the 18,636 of commit 75dc222 (`make
+    synth-small`, commit e2cf475; 21,622 and 16.0 % on 8978b1d, before the
+    redundancy analysis put its spare rows in address order), against at
+    most 15 %. The large build's eight groups hold 111,511 cells, 13.0 %
+    more than the 98,659 of ec4fda9 (`make synth-large`). About
     1,500 cells of each group are the transparent test's own logic, which
     weighs more in a group of 16 memories. The second attempt (commit
     4709a89) saved about 100 cells per group.
-60. The `small` layout run of `make pnr` on commit 8978b1d misses hold at
-    the slow corner by 0.046 ns (setup 4.227 / 6.920 ns, hold -0.046 /
-    0.224 ns, every net routed, no router DRC violation), with the hold
-    repair margin of 0.3 ns in `syn/pnr/small.mk` that release 1.0 needed
-    for -0.031 ns. This is its first attempt on the design with the
-    transparent test. A second attempt with a margin of 0.4 ns was started and had not ended when this work landed, so no second figure exists.
-61. The pulse tests tell which operation was in progress at the reset only
+60. The pulse tests tell which operation was in progress at the reset only
     from the mailbox outcomes and the registers after the release, because
     the specification gives no cycle bound for it. A write that completed
     before the reset and is done again after the release looks like one that
     was pending. `tap_rst_pulse_sweep` catches it only by comparing each
     fall with the same fall under a pulse of 20 cycles, and
     `tap_rst_pulse_twice` has no such reference and cannot catch it.
-62. The framer unit testbench draws its stimulus from `+seed`, which the
+61. The framer unit testbench draws its stimulus from `+seed`, which the
     unit runs of `make test` do not pass, so the seed of `dv/unit.list`
     changes only the random start state and every unit run uses stimulus
     seed 1. With other stimulus seeds `framer_large` fails one test each at
@@ -641,7 +626,7 @@ check, or a weakness found by a probe or by reasoning.
     side does not cause them. Their cause has not been traced. Seeds 1, 2,
     3, 7, 23 and 101 were run on the four framer unit runs, and the other
     22 runs passed.
-63. The record frames of the egress (interface specification, section 10.3)
+62. The record frames of the egress (interface specification, section 10.3)
     are counted exactly only in `pin_cut_record_frames` and
     `held_adopt_rounds`. Elsewhere the top-level scoreboard accepts a record
     frame while the model's marked records outnumber the record frames sent,
@@ -649,7 +634,7 @@ check, or a weakness found by a probe or by reasoning.
     frame. When a record frame leaves (t + 3) and what it adds to D_IO are
     checked in one directed case of the egress unit testbench, not at the
     top level and not by an assertion.
-64. The owed-cycle count of section 6.4, which decides whether a frame is
+63. The owed-cycle count of section 6.4, which decides whether a frame is
     adopted at a provisional verdict, agrees with the delay line's gate in
     the framer unit testbench (whose reference model follows the count) and
     in the top-level tests, not by a proof. The top-level model does not
@@ -658,21 +643,21 @@ check, or a weakness found by a probe or by reasoning.
     rejects it rather than when it arrives, and counts no idle cycle between
     beats of the in-system source. No test combines an owed count with a
     pin cut.
-65. A failed provisional frame can lead to at most two ADOPT records, and the
+64. A failed provisional frame can lead to at most two ADOPT records, and the
     second one owes a record frame (section 10.3). That bound and the mark
     rest on assertions in simulation and the framer unit cases
     `long_false_frame_two_inside` and `long_false_frame_three_inside`. The
     route in which the boundary after a held frame fails after the verdict
     and a frame is then adopted from HUNT with the mark is in the rule and
     the framer unit model, but no test reaches it.
-66. The one-hot read side of the framer's delay line (commit 7f9841d) is
+65. The one-hot read side of the framer's delay line (commit 7f9841d) is
     proved equal to the line before it from reset on both builds (`make
     equiv` of the line alone). The same check of the whole framer against
     the framer before it ended without an answer (exit 2), so at framer
     level the claim rests on the line proofs and the framer unit runs. The
     queue of adopted record descriptors added after it changes behaviour
     and was not compared with anything by a proof.
-67. The TAP crossing's Murphi model (`make model`, `tap_resync_rst` and
+66. The TAP crossing's Murphi model (`make model`, `tap_resync_rst` and
     `tap_resync_trst`) runs with two mailboxes and either three `rst_n`
     pulses or one `rst_n`, one `trst_n` and one Test-Logic-Reset, leaves
     out the top-level release synchronizer, and lets a synchronizer bit
@@ -682,9 +667,9 @@ check, or a weakness found by a probe or by reasoning.
     became a unit case. The clk side's ready synchronizer is reset through
     an AND of `rst_n` and the TAP's alive flag, a gate on an asynchronous
     reset outside the reset wrappers.
-68. The specification does not say what DATA and CRC of a mailbox hold after
+67. The specification does not say what DATA and CRC of a mailbox hold after
     an operation that ended with LOST, and the pulse tests do not check them.
-69. The queue of adopted record descriptors in the framer's delay line holds
+68. The queue of adopted record descriptors in the framer's delay line holds
     two entries. That bound rests on reasoning and on the assertion that the
     line never holds more than WINDOW_BEATS + 2 entries (`a_line_gated`),
     which only simulation checks, and no test drives two failed provisional

@@ -318,10 +318,10 @@ check, or a weakness found by a probe or by reasoning.
    HOME, took 1,799 s on eight cores that synthesis and layout runs shared
    for its first 22 minutes, of which lint 60 s, test 1,290 s, elab 2 s,
    coverage 265 s, formal 94 s and mutants 88 s. Its CPU time was not
-   recorded. The run on 6b16da6 before this work needed 27,021 s of CPU
-   time, which on two cores is at least 103 minutes, against the target of
-   90 and close to CI's own limit of 120, and this work added about 600 s
-   of CPU time in new top-level runs. Large-build top-level runs hold most
+   recorded. The run on 6b16da6 needed 27,021 s of CPU time, which on two
+   cores is at least 103 minutes, against the target of 90 and close to
+   CI's own limit of 120, and the top-level runs added since then take
+   about 600 s of CPU time more. Large-build top-level runs hold most
    of the time, because the large build simulates at about 200 `clk`
    cycles per second, and no run may be dropped from `make test`. The
    simulator compiles the design again for every run, about 14 % of a
